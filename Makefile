@@ -1,0 +1,18 @@
+# Top module of lint and elab. A list runs the flows once per module.
+TOP ?= bcp_top
+
+RTL_LIST := rtl/bcp.f
+BUILD_DIR := build
+
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+CELL_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+
+.PHONY: all pdk-check
+all: lint elab
+
+pdk-check:
+	@test -d "$(SRAM_DIR)" -a -d "$(CELL_DIR)" || { echo "PDK_ROOT does not point to an IHP SG13G2 PDK"; exit 1; }
+
+include mk/lint.mk
+include mk/elab.mk
+include mk/test.mk

@@ -1,0 +1,166 @@
+Design review
+=============
+
+The architecture was reviewed before design by reviewers who had not written
+it. They worked concrete cases through it and reported only faults they could
+show with a failing case. A second reading of the plan added DR-16 to DR-20.
+Each row gives the failing case, its severity, the fix taken into the
+specification and the test or run that covers it. A row whose unit is not built
+yet names the test that will cover it and says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - The re-sort used the merge bound minus 512 while a single released by
+       the same heartbeat was still in the calibration pipeline, so that single
+       fell below a bound already used and was dropped or misordered.
+     - high
+     - The merge bound travels through the calibration stages with the data,
+       and 512 LSB is taken off only at the re-sort.
+     - Not built yet (calibration unit).
+   * - DR-2
+     - Two list bursts in flight both took their address from LIST_HEAD, which
+       moves only on B, so the second overwrote the first.
+     - high
+     - Bursts are addressed from an issue pointer that advances at AW.
+       LIST_HEAD advances on B, in order.
+     - ``axi_backpressure``
+   * - DR-3
+     - A short drain burst left the pointer off a 128-byte boundary, and a
+       burst of the next run crossed a 4 KB boundary and wrote past the ring.
+     - high
+     - A burst never crosses a 128-byte boundary, so any multiple of 8 is a
+       safe LIST_TAIL.
+     - ``ring_wrap``
+   * - DR-4
+     - Lower-crystal-first order put neighbouring LORs of one view into
+       mirrored ToF bins and segments.
+     - high
+     - LOR binning orders the pair by the side of the view axis and takes the
+       dt sign and ring pair from that order. The list word keeps lower-first.
+     - Not built yet (LOR unit). The worked examples in the specification
+       show the case.
+   * - DR-5
+     - A triple within one window gave extra pairs under KILL_MULTIPLES and
+       two LORs under MAX_ENERGY, and two hits in one crystal gave two counts
+       in one bin.
+     - high
+     - KILL_MULTIPLES and MAX_ENERGY use non-overlapping windows, and a repeat
+       hit in one crystal never opens or follows.
+     - ``same_crystal`` (repeat hit under TAKE_ALL_GOODS). The triple under each
+       policy is not covered yet.
+   * - DR-6
+     - RUN = 0 closed lanes that still held entries above B, so a node released
+       a later single from a closed side first, or the sorters never flushed.
+     - high
+     - Closed means empty. After closing, a lane's bound follows its earliest
+       entry.
+     - ``drain_burst`` (RUN = 0 part). The timeout part is not covered yet.
+   * - DR-7
+     - A module's clock jumped 1 ms forward, every word was a range error but
+       still restarted the link timer, so the lane never timed out and froze
+       the merge.
+     - high
+     - Only a kept word restarts the timer, and the timer holds while a word
+       waits.
+     - Not covered yet.
+   * - DR-8
+     - RUN shared a register with the datapath fields, so RUN = 0 during a run
+       was refused or cleared the enables, and RUN = 1 while draining was
+       undefined.
+     - high
+     - RUN has its own register, modes are idle-only and RUN = 1 while draining
+       gets PSLVERR.
+     - ``run_control``
+   * - DR-9
+     - Every single opens a prompt and a delayed window, so 48 Mcps needs 1.5
+       decisions a cycle and one decision a cycle saturates at 32 Mcps.
+     - high
+     - One prompt and one delayed decision per cycle. Only windows with pairs
+       use output cycles.
+     - Not covered yet (stress test).
+   * - DR-10
+     - At 48 Mcps with a 4 ns window and fan 6, randoms and delays alone offer
+       8 to 10 M increments/s, more than 8 read-modify-writes serve.
+     - high
+     - The stress scenario is a plausible mix offering at least 8 M/s, and
+       above capacity the histogram path backpressures losslessly.
+     - Not built yet (histogrammer).
+   * - DR-11
+     - KILL_MULTIPLES and MAX_ENERGY miss the delayed-count target, and tau was
+       undefined for integer LSB times.
+     - high
+     - The target is checked under TAKE_ALL_GOODS with tau = (W + 1) LSB over
+       fan-allowed module pairs.
+     - Not covered yet (stress test).
+   * - DR-12
+     - Recounted at the library's flop area, the plan came to about 2.2 mm2.
+     - high
+     - 18-bit sorter time, latch register files for small arrays, the delay
+       buffer and list FIFO as SRAM macros, and early synthesis.
+     - Not run yet (``make synth``).
+   * - DR-13
+     - At 4 Mcps a forced sorter release happens about 2.6 times a lane-run and
+       can make a later legal single late.
+     - medium
+     - DISORDER is exactly 256 ns, forced releases are counted and the residual
+       risk is listed.
+     - Not covered yet (stress test).
+   * - DR-14
+     - A single dropped by the re-sort after the energy test was counted as
+       accepted and as dropped.
+     - medium
+     - Accepted is counted at the re-sort output.
+     - Not built yet (calibration unit). The conservation check runs in every
+       top-level test.
+   * - DR-15
+     - Words lost to a full list FIFO at the end of a drain left no loss
+       marker, because no later word followed.
+     - medium
+     - A pending loss marker is written before the final burst.
+     - ``ring_full_drain``
+   * - DR-16
+     - During a merge stall of more than 2 us, a waiting heartbeat raised B so
+       far that a stored 18-bit time was rebuilt 262,144 LSB too late, was no
+       longer offered, and the lane hung.
+     - high
+     - A waiting word raises B no further than the earliest stored entry plus
+       131,071 LSB.
+     - ``merge_stall_2us``
+   * - DR-17
+     - A ring filled exactly looked empty, so the writer either overwrote
+       unread words or stopped while software saw nothing to read.
+     - high
+     - A burst that would make the issue pointer equal LIST_TAIL is held, so
+       equal pointers always mean empty. LIST_SIZE is at least 256 bytes.
+     - ``ring_exactly_full``
+   * - DR-18
+     - A closed lane kept its last bound in its node's minimum, so a silent
+       neighbour's heartbeats could not move the merge and the other lanes
+       overflowed their link buffers.
+     - high
+     - A closed side is left out of a node's output bound.
+     - ``closed_lane_silent_neighbour``
+   * - DR-19
+     - With LINK_TIMEOUT at 1,000 us, one dead module held the merge so long
+       that every healthy lane's next word was a range error, and all lanes
+       timed out.
+     - high
+     - LINK_TIMEOUT is limited to 120 us, so two timeouts in succession stay
+       inside the 256 us range check.
+     - ``link_timeout_limit``
+   * - DR-20
+     - Under the single-window policies a gap of more than 32 ms between
+       openers wrapped the modulo compare against the last opener's time, and
+       half of a low-rate source's pairs vanished without a count.
+     - high
+     - Each last-opener time has a valid bit, cleared once the stream bound
+       passes that time plus W.
+     - ``opener_gap_40ms``

@@ -1,0 +1,1045 @@
+Browallia-CP interface specification
+====================================
+
+Browallia-CP is the coincidence processor of a 24-module brain PET insert.
+Each detector module sends singles and heartbeats over its own AXI4-Stream
+link. The block orders the singles of every link in a small sorter, merges the
+24 lanes into one stream sorted by time, calibrates energy and time, pairs the
+singles in a prompt window and a delayed window, and writes list-mode words and
+ToF sinogram increments to external DRAM over one AXI4 master. Software
+configures and starts it over APB3.
+
+.. code-block:: text
+
+   24 x AXI4-Stream
+      |
+   [ingress x24] -> [merge tree] -> [calib] -> [coinc] -+-> [lor] -> [hist] -+
+      sorter,        23 nodes       SRAM,      prompt    |                     |
+      bounds                        re-sort    delayed   +-> [list] ----------+-> [axi] -> AXI4 master
+                                               marks, gates
+   APB3 <-> [regs]                                   gate_in[3:0] -> [coinc]
+
+This document specifies what is seen at the ports and registers, and the
+boundaries between the units. The shared widths and field positions are in
+``rtl/bcp_defs.vh``. Every number that a testbench needs is given here once.
+
+Clock, reset and time
+---------------------
+
+The block has one clock (``clk``, 64 MHz, 15.625 ns), which is also the
+detectors' coarse timestamp clock. The reset ``rst_n`` is synchronous and
+active low. APB runs on ``clk``.
+
+A reset returns every register to its reset value, the run state to IDLE and
+every counter and status bit to zero. It abandons outstanding AXI transactions,
+because the DRAM controller is reset with the block. The contents of the
+calibration SRAM and of the plane table are undefined after a reset and must be
+loaded again. While ``rst_n`` is low, every ``s_axis_tready``, every AXI valid
+and ready driven by the block and ``s_apb_pready`` are low, so no port
+completes a transfer. The first cycle after ``rst_n`` rises is an ordinary
+cycle: a link word or an APB access offered in it is taken normally.
+
+A timestamp has 50 bits, a 40-bit coarse count of ``clk`` periods and a 10-bit
+fine count, so one LSB is 15.625 ns / 1024 = 15.26 ps. Inside the block a time
+is the low 32 bits of the timestamp (coarse bits 21..0 and the fine bits).
+Times are compared modulo 2^32: a is earlier than b when (b - a) mod 2^32 lies
+in [1, 2^31). The rule holds while every live time lies within 32 ms of every
+other, which the ingress range check and the link timeout guarantee. The
+absolute coarse time is rebuilt only where a word carries it (time marks and
+gate words).
+
+Ports
+-----
+
+Lane i of the link buses occupies bits ``[64*i +: 64]`` of ``s_axis_tdata``,
+bits ``[8*i +: 8]`` of ``s_axis_tuser`` and bit i of ``s_axis_tvalid`` and
+``s_axis_tready``. Lane i is detector module i.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 64 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axis_tdata``
+     - in
+     - 24 x 64
+     - Link word bits 63..0
+   * - ``s_axis_tuser``
+     - in
+     - 24 x 8
+     - Link word bits 71..64
+   * - ``s_axis_tvalid``
+     - in
+     - 24
+     - Link word valid
+   * - ``s_axis_tready``
+     - out
+     - 24
+     - Link word ready
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - 0 for the list writer, 1 for the histogrammer
+   * - ``m_axi_awaddr``
+     - out
+     - 32
+     - Byte address, 8-byte aligned
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - Beats minus one, at most 15
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - Always 3 (8 bytes)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - Always 1 (INCR)
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     -
+   * - ``m_axi_wdata``
+     - out
+     - 64
+     -
+   * - ``m_axi_wstrb``
+     - out
+     - 8
+     - Always all ones
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     -
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     -
+   * - ``m_axi_bid``
+     - in
+     - 4
+     -
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     -
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     -
+   * - ``m_axi_arid``
+     - out
+     - 4
+     - Always 1
+   * - ``m_axi_araddr``
+     - out
+     - 32
+     - Byte address, 8-byte aligned
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - Always 0
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - Always 3
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - Always 1
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     -
+   * - ``m_axi_rid``
+     - in
+     - 4
+     -
+   * - ``m_axi_rdata``
+     - in
+     - 64
+     -
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     -
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Ignored, every read is one beat
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     -
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - APB3
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - Byte address; bits 1..0 are ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     -
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     -
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - Low only for the wait states of a window read, and in reset
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - Valid with ``s_apb_pready``
+   * - ``gate_in``
+     - in
+     - 4
+     - Asynchronous gate inputs (ECG, respiratory)
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high, registered
+
+Link words
+----------
+
+Each link transfer carries one 72-bit word {TUSER, TDATA}.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Single
+     - Heartbeat
+   * - 71..70
+     - kind 00
+     - kind 01
+   * - 69..58
+     - raw energy
+     - zero
+   * - 57..50
+     - crystal (row x 16 + column, row = axial ring 0..15)
+     - zero
+   * - 49..10
+     - coarse time
+     - coarse time
+   * - 9..0
+     - fine time
+     - fine time
+
+A heartbeat with time H promises that no later single on that link is earlier
+than H. Kinds 10 and 11 are link errors. A module's singles may be out of order
+by at most 256 ns (DISORDER = 16,777 LSB), and a module sends a heartbeat at
+least every 16 coarse ticks while it has nothing else to send.
+
+Run control
+-----------
+
+The run state is IDLE, RUNNING or DRAINING. Writing RUN = 1 in IDLE starts a
+run, and writing RUN = 0 while running starts the drain. The drain ends, and the
+state returns to IDLE with DONE set, once every sorter, merge node, window,
+buffer, FIFO, read-modify-write slot, queued write, awaited B response and list
+burst has finished. DONE is cleared by the next RUN = 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - RUN = 1 written
+     - RUN = 0 written
+   * - IDLE
+     - start a run (counters and status cleared, list pointers loaded)
+     - no effect
+   * - RUNNING
+     - no effect
+     - start the drain
+   * - DRAINING
+     - PSLVERR, no effect
+     - no effect
+
+An APB write takes effect at the clock edge at which its access phase completes
+(``s_apb_psel``, ``s_apb_penable`` and ``s_apb_pready`` high). A link transfer
+belongs to a run when it completes at a later edge than the one at which RUN = 1
+took effect, up to and including the edge at which RUN = 0 takes effect. Every
+other transfer is discarded without being counted. While the block is IDLE or
+DRAINING, every link has ``s_axis_tready`` high.
+
+Configuration is static during a run. Every register that shapes the datapath
+is writable only in IDLE. A write to it while running or draining gets PSLVERR
+and has no effect.
+
+Ingress
+-------
+
+Each lane keeps a bound B, the time below which it will output nothing more. B
+starts undefined at the start of a run and never falls. The first word of the
+run on a lane seeds it: a heartbeat sets B to its time, and a single sets B to
+its time minus DISORDER and is stored. For every later word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Condition (t is the word's time)
+     - Outcome
+   * - single
+     - t earlier than B
+     - late: dropped, counted as dropped, drop status bit set
+   * - single or heartbeat
+     - (t - B) mod 2^32 in [2^24, 2^31)
+     - range error: dropped (a single is counted as dropped), drop status bit set
+   * - single
+     - otherwise
+     - stored in the sorter, B rises to t - DISORDER
+   * - heartbeat
+     - t earlier than B
+     - discarded
+   * - heartbeat
+     - otherwise
+     - B rises to t
+   * - link error
+     - any
+     - discarded, link error status bit set
+
+A word is kept when it is stored or raises B. Every single of a run is counted
+once in SINGLES_IN, including dropped ones.
+
+The sorter holds 8 entries in time order, equal times in arrival order. Its
+earliest entry e is released to the merge when e is at or below B. When the
+sorter is full and a single waits on the link, B rises to e, which is released,
+and the event is counted as a sorter overflow. The waiting single is then
+checked against the new B like any other word, so it can be dropped as late.
+Every released single raises B to its time.
+
+The sorter stores an 18-bit time and rebuilds the 32-bit time from B, so every
+stored time must lie within 131,071 LSB of B. A word whose time lies more than
+131,071 LSB after the earliest stored entry waits on the link with
+``s_axis_tready`` low until enough entries have left. While it waits, its time
+raises B (a single's time minus DISORDER, a heartbeat's time), but never beyond
+the earliest stored entry plus 131,071 LSB. B then rises further as entries
+leave, so the wait cannot deadlock.
+
+Each lane has a link timer that counts a free-running microsecond tick (64
+cycles). It restarts at the start of a run and on every kept word, and holds
+while a word waits with ``s_axis_tready`` low. When it reaches LINK_TIMEOUT
+(between LINK_TIMEOUT - 1 and LINK_TIMEOUT microseconds after the last kept
+word), the lane times out: its link timeout status bit and interrupt source are
+set, and it is closed for the rest of the run. Later singles on a timed-out lane
+are counted in SINGLES_IN and as dropped. LINK_TIMEOUT = 0 disables the timer.
+A lane whose MODULE_EN bit is clear is closed from the start of the run, and its
+words are discarded without being counted.
+
+A closed lane takes no more words into its sorter. Its bound then follows its
+earliest entry, so the entries leave in order, and it reports closed to the
+merge once its sorter is empty. Lanes close at the start of the drain (the edge
+at which RUN = 0 takes effect), at a timeout, or at the start of a run when
+disabled.
+
+Merge
+-----
+
+Every stream in the merge tree, a lane or a node output, carries a head (valid
+and record), a bound and a closed flag. A stream's effective bound is its head's
+time when it has a head, and its bound otherwise. A stream that has seen no
+word has no bound. Closed means that the stream is empty and will deliver
+nothing more.
+
+A node releases its left head h when the right side has a head at or after h,
+or no head and a bound at or after h, or is closed. It releases its right head
+h when the left side has a head after h, or no head and a bound after h, or is
+closed. The left subtree holds the lower lane numbers, so the merged stream is
+ordered by time, then module number, then arrival order on the link. A node's
+output bound is the earlier of the effective bounds of its sides that are not
+closed. A side that is not closed and has no bound leaves the node without a
+bound. A node is closed when both sides are closed and its output register is
+empty. The merge waits until every open lane has a bound.
+
+The merged stream never decreases in time. It delivers up to one single a
+cycle.
+
+Calibration
+-----------
+
+The calibration SRAM holds one entry for each global crystal g = module x 256 +
+crystal (6,144 entries). An entry holds a 16-bit unsigned gain (0x4000 = 1.0)
+and a 10-bit signed time offset in LSB. The calibrated energy is
+min((raw x gain) >> 14, 4095). A single is accepted when E_LO <= energy <= E_HI
+and is otherwise counted as energy-rejected. The offset is added to the time.
+
+The offset can put the stream out of order by up to 1,024 LSB, so an 8-entry
+re-sort follows with bound (merge bound - 512 LSB). The merge bound travels
+through the lookup and multiply stages in step with the data. If the re-sort is
+full and its earliest entry is not yet at or below its bound, that entry is
+forced out, and a later single that would go before it is dropped and counted
+as dropped. A single is counted as accepted when it leaves the re-sort.
+
+Until the calibration unit is built, the merged stream passes to the
+coincidence unit unchanged (unit gain, zero offset, every single accepted at the
+merge output).
+
+Coincidence
+-----------
+
+All coincidence rules use calibrated times t. W is COINC_WIN in LSB and D is
+DELAY_OFS x 1,024 LSB. Window edges are inclusive. The rules below are stated on
+the calibrated stream, in which each single has a position (stream order).
+
+Repeat hits. A single is a repeat hit when one of the 8 singles before it in
+stream order has the same global crystal and lies no more than W before it.
+Under every policy a repeat hit neither opens a window nor is a follower, so two
+hits in one crystal never pair and never make a window a multiple.
+
+Openers. Under TAKE_ALL_GOODS every single that is not a repeat hit opens a
+prompt window and a delayed window (the multiple-window method). Under
+KILL_MULTIPLES and MAX_ENERGY windows do not overlap (the single-window method).
+A single that is not a repeat hit opens a prompt window when no single has
+opened one yet in the run, or when it lies more than W after the last single
+that opened one. In the same way it opens a delayed window when it lies more
+than W after the last single that opened a delayed window, or none has. A
+single that would open a delayed window but finds the delay buffer full (128
+openers awaiting their decision) opens none and is counted as a delay-buffer
+overflow; it does not count as an opener for the single-window rule.
+
+Windows. The prompt window of opener o covers the times [t_o, t_o + W] and
+examines the 8 singles that follow o in stream order. The delayed window of
+opener y covers [t_y + D, t_y + D + W] and examines the first 8 singles in
+stream order whose time is at or after t_y + D. An examined single inside the
+window's time range is a follower unless it is a repeat hit. When a ninth
+single (the next one in stream order after the eight examined) also lies inside
+the time range, the window is truncated: it is counted as truncated, it is a
+multiple, and that single and any later ones are ignored by it. A window with
+two or more followers is a multiple.
+
+Pairs. A pair of singles is good when their modules differ and their ring
+distance min(|ma - mb|, 24 - |ma - mb|) is at least MIN_MOD_SEP.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Policy
+     - One follower
+     - Multiple
+   * - TAKE_ALL_GOODS
+     - the pair if good
+     - every good pair, in follower order
+   * - KILL_MULTIPLES
+     - the pair if good
+     - nothing
+   * - MAX_ENERGY
+     - the pair if good
+     - the good pair whose follower has the highest calibrated energy, the earliest follower on a tie
+
+A prompt window can be decided once the stream bound is later than t_o + W, and
+a delayed window once it is later than t_y + D + W. The outcome does not depend
+on when a window is decided.
+
+Tokens. The coincidence output is a stream of list words (see below) ordered by
+key. The key of a prompt pair is t_o, of a delayed pair t_y + D, and of a time
+mark its time. Equal keys go mark, then delayed, then prompt. Pairs of one
+window go in follower order, and windows of equal key in the stream order of
+their openers. Every pair carries its crystals in list order (the lower global
+crystal first, called A), dt = t_B - t_A with the opener's time taken as t_y + D
+for a delayed pair, and both calibrated energies.
+
+Time marks. The first word kept in the run by any lane (the lowest lane on a
+tie of cycles) gives the seed coarse time T0. Marks fall at the coarse times
+T0 + k x 64,000 (k = 0, 1, ...), every 1 ms, and carry the 40-bit coarse time.
+The key of a mark is its time with a zero fine part. A mark is emitted once the
+stream bound is later than its key plus W. After the merged stream has closed,
+no mark beyond the last finite stream bound is emitted. Every mark whose key
+plus W is earlier than the time of the last single of the run is therefore
+emitted. A mark whose key plus W is at or after that time may or may not be
+emitted, depending on the order in which lanes close, and such marks follow the
+last event word.
+
+Gate words. Each ``gate_in`` input passes a two-flop synchronizer. Every edge
+of a synchronized input becomes a gate word with the input number, the new level
+and the 40-bit coarse stream time of the cycle in which the edge was seen. The
+coarse stream time is the coarse part of the stream bound, unwrapped to 40 bits
+from T0. A gate word is written ahead of the next pair or mark that leaves the
+unit. Per input, gate words keep edge order. An edge seen before the stream has
+a bound is held, one per input, until it has one. A pulse shorter than two
+cycles may be missed, and an edge that comes while the previous edge of that
+input is still held is merged into it (the held word takes the new level).
+
+Counters. PROMPTS and DELAYS count pairs emitted. PROMPT_MULTIPLES and
+DELAYED_MULTIPLES count windows that are multiples, truncated ones included.
+PROMPT_TRUNCATED and DELAYED_TRUNCATED count truncated windows.
+DELAY_OVERFLOWS counts singles that found the delay buffer full. The delay
+buffer holds about 49 openers at 48 Mcps with D = 1 us, so a testbench expects
+no overflow in normal traffic.
+
+List words
+----------
+
+Every list word is 64 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits 63..61
+     - Fields
+   * - prompt event
+     - 00x (bit 63 = 0, bit 62 = 0)
+     - 61..49 crystal A, 48..36 crystal B, 35..24 dt (12-bit signed, LSB), 23..12 energy A, 11..0 energy B
+   * - delayed event
+     - 01x (bit 63 = 0, bit 62 = 1)
+     - as prompt event
+   * - time mark
+     - 100
+     - 39..0 coarse time
+   * - gate
+     - 101
+     - 42 new level, 41..40 input number, 39..0 coarse time
+   * - loss marker
+     - 110
+     - 31..0 number of words lost
+
+Crystal A and B are global crystal numbers (module x 256 + crystal). Unused
+bits are zero. The list carries no multiple flag.
+
+List ring
+---------
+
+List words pass through a 64-entry FIFO into a ring in DRAM at LIST_BASE of
+LIST_SIZE bytes. The writer keeps an issue pointer, the ring offset at which the
+next burst starts. At the start of a run the issue pointer and LIST_HEAD are set
+to LIST_TAIL.
+
+A burst never crosses a 128-byte boundary. Its length is the smallest of 16,
+the words waiting and the beats left to the next 128-byte boundary. A burst goes
+out when it can reach that boundary (or 16 beats), or, while draining, once the
+coincidence unit has finished. A burst is held while it would make the issue
+pointer equal to LIST_TAIL, so equal pointers always mean an empty ring and the
+ring holds at most LIST_SIZE - 8 bytes of unread words. The issue pointer
+advances when the burst's AW is accepted, so several bursts can be in flight.
+LIST_HEAD advances past a burst when its B response returns, in issue order,
+whether or not the response is an error.
+
+Software reads the words from LIST_TAIL up to LIST_HEAD and then writes
+LIST_TAIL. LIST_TAIL may be written at any time, with a multiple of 8 below
+LIST_SIZE; it must only move forward through words that LIST_HEAD has passed.
+If the ring is full, the writer waits for software, so DONE can wait on
+software.
+
+The writer never stalls the coincidence unit. A word that finds the FIFO full
+is dropped and counted in LIST_LOST, and a loss marker becomes pending. A
+pending marker is written into the FIFO in the first cycle in which the FIFO has
+room and no word arrives, and carries the number of words dropped since the
+previous marker. Until then every arriving word is dropped and counted. The
+words that reach the ring are therefore the coincidence tokens in order, with
+gaps, and each gap is followed by a marker whose count equals its size. At the
+end of a drain a pending marker is written before the final burst. With
+LIST_EN = 0 no list word is written or counted.
+
+Sinogram and histogram
+----------------------
+
+For each crystal the transaxial index is module x 16 + column (0 to 383) and
+the ring is the crystal row. For a pair with transaxial indices a and b:
+
+1. s = a + b, c = s - 384 when s >= 384 and c = s otherwise, and the view is
+   c >> 1 (0 to 191).
+2. u_a = (2a - c) mod 768. When 0 < u_a < 384 the first crystal in sinogram
+   order is a and u = u_a; otherwise the first is b and u = 768 - u_a.
+3. The radial position is r = u - 192 + floor(RADIAL_BINS / 2), and the pair is
+   kept when 0 <= r < RADIAL_BINS.
+4. The ToF coordinate is dt_s = t(second) - t(first) in sinogram order, which is
+   the word's dt when the first crystal is crystal A and its negation otherwise.
+5. The ring pair is ring(first) x 16 + ring(second) and indexes PLANE_LUT.
+
+.. list-table:: Worked examples (RADIAL_BINS = 256)
+   :header-rows: 1
+
+   * - a
+     - b
+     - s
+     - c
+     - view
+     - first
+     - u
+     - r
+   * - 0
+     - 190
+     - 190
+     - 190
+     - 95
+     - 190
+     - 190
+     - 126
+   * - 191
+     - 383
+     - 574
+     - 190
+     - 95
+     - 191
+     - 192
+     - 128
+   * - 0
+     - 192
+     - 192
+     - 192
+     - 96
+     - 192
+     - 192
+     - 128
+   * - 100
+     - 300
+     - 400
+     - 16
+     - 8
+     - 100
+     - 184
+     - 120
+   * - 383
+     - 1
+     - 384
+     - 0
+     - 0
+     - 1
+     - 2
+     - -62 (not kept)
+   * - 10
+     - 20
+     - 30
+     - 30
+     - 15
+     - 20
+     - 10
+     - -54 (not kept)
+
+The first two rows are neighbours in one view; both take the crystal on the
+same side of the view axis first, so their ToF and segment are not mirrored.
+
+ToF bins. The span of TOF_BINS x TOF_BIN_W is centred on zero: its lower edge is
+e0 = -floor(TOF_BINS x TOF_BIN_W / 2), and edge k is e0 + k x TOF_BIN_W. A pair
+with e0 <= dt_s < e0 + TOF_BINS x TOF_BIN_W falls in bin
+b = number of edges k in 1..TOF_BINS-1 with edge k <= dt_s. For example, with
+TOF_BINS = 8 and TOF_BIN_W = 100, dt_s = -400 falls in bin 0, -1 in bin 3, 0 in
+bin 4, 399 in bin 7, and 400 is outside the span.
+
+Planes. A PLANE_LUT entry has a valid bit and an 8-bit plane. A pair whose
+entry is not valid or whose plane is not below NUM_PLANES is excluded.
+
+Histogram words. Bins are 16 bits, packed four to a 64-bit word, bin b of a
+word in bits 16 x (b mod 4) + 15 .. 16 x (b mod 4). The word address is
+HIST_BASE + 8 x ((((set x NUM_PLANES + plane) x 192 + view) x RADIAL_BINS +
+r) x ceil(TOF_BINS / 4) + floor(b / 4)). Prompts add one to set 0. With
+DELAY_MODE = SUBTRACT delays subtract one from set 0, whose bins are then signed
+(-32,768 to 32,767); with DELAY_MODE = SEPARATE delays add one to set 1, whose
+bins are unsigned like those of set 0 in that mode. Bins saturate at their
+limits, and every increment that does not change a bin because of saturation is
+counted in SATURATED. A pair outside the radial range, the ToF span or the
+plane table is not histogrammed and is counted in OUT_OF_RANGE. Only event
+tokens are histogrammed, and only with HIST_EN = 1. The final bins equal the
+sequential application of the increments in token order with saturation at
+every step.
+
+The histogrammer reads a word (ARLEN 0, one ID, so data returns in order),
+applies the increments gathered for it and writes it back (AWLEN 0). Software
+must keep the histogram and the list ring apart; where they overlap the outcome
+is undefined. A read error response drops the increments gathered for that word,
+counts them in SATURATED and skips its write. A write error is counted. The
+histogram must be cleared by software before a run.
+
+AXI usage
+---------
+
+The list writer uses AWID 0 and bursts of 1 to 16 beats; the histogrammer uses
+AWID 1 and ARID 1 with single beats. AW requests of the two writers are granted
+round-robin per burst, and W data follows AW order. B responses are routed by
+BID. Every beat has WSTRB all ones. An error response (SLVERR or DECERR) on B or
+R is counted in BUS_ERRORS, sets the BUS_ERROR status bit and raises the
+BUS_ERROR interrupt source. No burst crosses a 4 KB boundary. The block keeps
+at most 4 list bursts and 8 histogram writes in flight.
+
+Registers
+---------
+
+Registers are 32 bits wide. Reserved bits read as zero and are ignored on
+write. An access to an unmapped address, a write to a read-only register, a
+write of an out-of-range value and a write of an idle-only register while the
+block is running or draining get PSLVERR and have no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields and range
+   * - 0x000
+     - ID
+     - RO
+     - 0x42435001
+     - identification
+   * - 0x004
+     - RUN
+     - RW
+     - 0
+     - bit 0 RUN
+   * - 0x008
+     - CONFIG
+     - RW idle
+     - 0x1
+     - bit 0 LIST_EN, bit 1 HIST_EN, bit 2 DELAY_MODE (0 SUBTRACT, 1 SEPARATE)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - bits 1..0 STATE (0 IDLE, 1 RUNNING, 2 DRAINING), bit 2 DONE, bit 3 BUS_ERROR
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - bit 0 DONE, bit 1 LIST_LEVEL, bit 2 LIST_LOSS, bit 3 LINK, bit 4 DROP, bit 5 BUS_ERROR
+   * - 0x014
+     - IRQ_EN
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x018
+     - MODULE_EN
+     - RW idle
+     - 0xFFFFFF
+     - bit i enables module i
+   * - 0x01C
+     - LINK_TIMEOUT
+     - RW idle
+     - 100
+     - microseconds, 0 to 120, 0 disables
+   * - 0x020
+     - COINC_WIN
+     - RW idle
+     - 262
+     - W in LSB, 1 to 1,048
+   * - 0x024
+     - DELAY_OFS
+     - RW idle
+     - 64
+     - coarse ticks, 2 to 128
+   * - 0x028
+     - POLICY
+     - RW idle
+     - 0
+     - 0 TAKE_ALL_GOODS, 1 KILL_MULTIPLES, 2 MAX_ENERGY
+   * - 0x02C
+     - MIN_MOD_SEP
+     - RW idle
+     - 6
+     - 0 to 12
+   * - 0x030
+     - E_LO
+     - RW idle
+     - 0
+     - 0 to 4,095
+   * - 0x034
+     - E_HI
+     - RW idle
+     - 4095
+     - 0 to 4,095
+   * - 0x038
+     - CAL_ADDR
+     - RW idle
+     - 0
+     - 0 to 6,143, advances by one after every CAL_DATA access and wraps to 0
+   * - 0x03C
+     - CAL_DATA
+     - RW idle
+     - undefined
+     - bits 15..0 gain, bits 25..16 offset (signed); a read has wait states
+   * - 0x040
+     - HIST_BASE
+     - RW idle
+     - 0
+     - byte address, multiple of 8
+   * - 0x044
+     - RADIAL_BINS
+     - RW idle
+     - 256
+     - 1 to 384
+   * - 0x048
+     - TOF_BINS
+     - RW idle
+     - 8
+     - 1 to 16
+   * - 0x04C
+     - TOF_BIN_W
+     - RW idle
+     - 100
+     - LSB, 1 to 4,095
+   * - 0x050
+     - NUM_PLANES
+     - RW idle
+     - 1
+     - 1 to 256
+   * - 0x054
+     - LUT_ADDR
+     - RW idle
+     - 0
+     - 0 to 255, advances by one after every LUT_DATA access and wraps to 0
+   * - 0x058
+     - LUT_DATA
+     - RW idle
+     - undefined
+     - bits 7..0 plane, bit 8 valid; a read has wait states
+   * - 0x060
+     - LIST_BASE
+     - RW idle
+     - 0
+     - byte address, multiple of 128
+   * - 0x064
+     - LIST_SIZE
+     - RW idle
+     - 4096
+     - bytes, multiple of 128, at least 256, LIST_BASE + LIST_SIZE <= 2^32
+   * - 0x068
+     - LIST_TAIL
+     - RW
+     - 0
+     - ring offset, multiple of 8, below LIST_SIZE
+   * - 0x06C
+     - LIST_HEAD
+     - RO
+     - 0
+     - ring offset of the next word to be completed
+   * - 0x070
+     - LIST_IRQ_LEVEL
+     - RW
+     - 0
+     - bytes of unread words at which LIST_LEVEL is raised, 0 disables
+   * - 0x080
+     - TIMEOUT_STATUS
+     - RO
+     - 0
+     - bit i set when lane i timed out in this run
+   * - 0x084
+     - LINK_ERROR_STATUS
+     - RO
+     - 0
+     - bit i set when lane i received a link error word in this run
+   * - 0x088
+     - DROP_STATUS
+     - RO
+     - 0
+     - bit i set when lane i dropped a word in this run
+   * - 0x100
+     - SINGLES_IN
+     - RO
+     - 0
+     - counter
+   * - 0x104
+     - ACCEPTED
+     - RO
+     - 0
+     - counter
+   * - 0x108
+     - REJECTED
+     - RO
+     - 0
+     - counter
+   * - 0x10C
+     - DROPPED
+     - RO
+     - 0
+     - counter
+   * - 0x110
+     - SORTER_OVERFLOWS
+     - RO
+     - 0
+     - counter
+   * - 0x114
+     - PROMPTS
+     - RO
+     - 0
+     - counter
+   * - 0x118
+     - DELAYS
+     - RO
+     - 0
+     - counter
+   * - 0x11C
+     - PROMPT_MULTIPLES
+     - RO
+     - 0
+     - counter
+   * - 0x120
+     - DELAYED_MULTIPLES
+     - RO
+     - 0
+     - counter
+   * - 0x124
+     - PROMPT_TRUNCATED
+     - RO
+     - 0
+     - counter
+   * - 0x128
+     - DELAYED_TRUNCATED
+     - RO
+     - 0
+     - counter
+   * - 0x12C
+     - DELAY_OVERFLOWS
+     - RO
+     - 0
+     - counter
+   * - 0x130
+     - OUT_OF_RANGE
+     - RO
+     - 0
+     - counter
+   * - 0x134
+     - SATURATED
+     - RO
+     - 0
+     - counter
+   * - 0x138
+     - LIST_LOST
+     - RO
+     - 0
+     - counter
+   * - 0x13C
+     - BUS_ERRORS
+     - RO
+     - 0
+     - counter
+
+The counters are 32 bits, wrap, clear at the start of a run and can be read at
+any time. Each counts one per event. An event reaches its counter a few cycles
+after it happens, and every event of a run has been counted when DONE is set.
+After a drain, SINGLES_IN = ACCEPTED + REJECTED + DROPPED.
+
+Interrupts. IRQ_STATUS bits are sticky and are cleared by writing one. DONE is
+set when a drain ends. LIST_LEVEL is set in every cycle in which
+(LIST_HEAD - LIST_TAIL) mod LIST_SIZE is at or above a non-zero LIST_IRQ_LEVEL.
+LIST_LOSS is set when a list word is dropped. LINK is set when a lane times out
+or receives a link error word. DROP is set when a lane drops a word. BUS_ERROR
+is set on an AXI error response. ``irq`` is the OR of IRQ_STATUS AND IRQ_EN,
+registered. The status masks and the STATUS BUS_ERROR bit clear at the start of
+a run.
+
+Windows. CAL_DATA and LUT_DATA reach the calibration SRAM and the plane table at
+CAL_ADDR and LUT_ADDR. A read holds ``s_apb_pready`` low for up to 4 cycles.
+Until the calibration unit and the LOR unit are built, CAL_ADDR, CAL_DATA,
+LUT_ADDR and LUT_DATA are unmapped.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - An IRQ_STATUS source sets a bit in the cycle software clears it
+     - the bit stays set
+   * - A LIST_TAIL write in the cycle the writer checks room for a burst
+     - the check uses the old value, and the new value applies from the next cycle
+   * - Two lanes offer singles of equal time to one node
+     - the lower lane goes first
+   * - A list burst and a histogram write request AW in one cycle
+     - granted round-robin per burst; the order is otherwise free
+   * - A histogram write and a list burst to one address
+     - undefined; software keeps the regions apart
+   * - A histogram read of a word whose write awaits its B response
+     - never issued; the increment waits for the B response
+   * - An APB access and a counter event in one cycle
+     - the read returns the value before the event
+   * - RUN = 0 written while a link word waits with ``s_axis_tready`` low
+     - the word is taken at the next edge and discarded uncounted
+
+Unit boundaries
+---------------
+
+The units connect in ``bcp_top``. A single record is 57 bits: time (56..25),
+module (24..20), crystal (19..12) and energy (11..0), so bits 24..12 are the
+global crystal. Every stream between ingress, merge and coincidence carries
+``valid``, ``single``, ``ready``, ``bound``, ``bound_valid`` and ``closed``.
+The run state is shared as a 2-bit code (0 IDLE, 1 RUNNING, 2 DRAINING). Event
+outputs are one-cycle pulses that the register block counts. Handshake outputs
+are gated with ``rst_n`` once, in ``bcp_top``.
+
+``bcp_ingress`` (parameter ``MODULE_ID``): ``clk``, ``rst_n``,
+``s_axis_tdata[63:0]``, ``s_axis_tuser[7:0]``, ``s_axis_tvalid``,
+``s_axis_tready``, ``run_state[1:0]``, ``module_en``, ``link_timeout[6:0]``,
+``us_tick``, ``m_valid``, ``m_single[56:0]``, ``m_ready``, ``m_bound[31:0]``,
+``m_bound_valid``, ``m_closed``, ``seed_valid``, ``seed_coarse[39:0]``,
+``single_in``, ``drop``, ``overflow``, ``timeout``, ``link_error``. In IDLE a
+lane reports no head, no bound and not closed. ``seed_valid`` pulses with the
+lane's first kept word of a run.
+
+``bcp_merge_node``: ``clk``, ``rst_n``, ``s_left_valid``,
+``s_left_single[56:0]``, ``s_left_ready``, ``s_left_bound[31:0]``,
+``s_left_bound_valid``, ``s_left_closed``, the same for ``s_right_*``, and
+``m_valid``, ``m_single``, ``m_ready``, ``m_bound``, ``m_bound_valid``,
+``m_closed``. The output single, bound, bound valid and closed flag are
+registered.
+
+``bcp_merge``: ``clk``, ``rst_n``, ``s_valid[23:0]``, ``s_single[24*57-1:0]``,
+``s_ready[23:0]``, ``s_bound[24*32-1:0]``, ``s_bound_valid[23:0]``,
+``s_closed[23:0]`` (lane i at slice i) and the ``m_*`` stream of one node.
+
+``bcp_coinc``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``coinc_win[10:0]``,
+``delay_ofs[7:0]``, ``policy[1:0]``, ``min_mod_sep[3:0]``, the ``s_*`` stream,
+``seed_valid``, ``seed_coarse[39:0]``, ``gate_in[3:0]``, ``m_valid``,
+``m_token[63:0]`` (a list word), ``m_ready``, the pulses ``prompt_pair``,
+``delayed_pair``, ``prompt_multiple``, ``delayed_multiple``,
+``prompt_truncated``, ``delayed_truncated``, ``delay_overflow``, and ``idle``
+(nothing held, the input closed, nothing offered). ``seed_valid`` pulses once a
+run, in the cycle the first word is kept.
+
+``bcp_list``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``list_en``,
+``list_base[31:0]``, ``list_size[31:0]``, ``list_tail[31:0]``, ``s_valid``,
+``s_word[63:0]`` (never stalled), ``flush`` (draining and the coincidence unit
+idle), ``list_head[31:0]``, ``lost``, ``idle``, and an AXI write master
+``m_axi_awvalid``, ``m_axi_awready``, ``m_axi_awaddr[31:0]``,
+``m_axi_awlen[7:0]``, ``m_axi_wvalid``, ``m_axi_wready``,
+``m_axi_wdata[63:0]``, ``m_axi_wlast``, ``m_axi_bvalid``, ``m_axi_bready``,
+``m_axi_bresp[1:0]``.
+
+``bcp_axi``: ``clk``, ``rst_n``, the list write slave ``s_list_awvalid``,
+``s_list_awready``, ``s_list_awaddr[31:0]``, ``s_list_awlen[7:0]``,
+``s_list_wvalid``, ``s_list_wready``, ``s_list_wdata[63:0]``,
+``s_list_wlast``, ``s_list_bvalid``, ``s_list_bready``, ``s_list_bresp[1:0]``;
+the histogram write slave ``s_hist_awvalid``, ``s_hist_awready``,
+``s_hist_awaddr[31:0]``, ``s_hist_wvalid``, ``s_hist_wready``,
+``s_hist_wdata[63:0]``, ``s_hist_bvalid``, ``s_hist_bready``,
+``s_hist_bresp[1:0]``; the histogram read slave ``s_hist_arvalid``,
+``s_hist_arready``, ``s_hist_araddr[31:0]``, ``s_hist_rvalid``,
+``s_hist_rready``, ``s_hist_rdata[63:0]``, ``s_hist_rresp[1:0]``; the
+``m_axi_*`` master of ``bcp_top``; the pulses ``bus_error_write`` and
+``bus_error_read``; and ``idle`` (no write awaiting W data).
+
+``bcp_regs``: ``clk``, ``rst_n``, the ``s_apb_*`` slave, ``run_state[1:0]``,
+``us_tick``, every configuration field by its register name in lower case
+(``list_en``, ``hist_en``, ``delay_mode``, ``module_en[23:0]``,
+``link_timeout[6:0]``, ``coinc_win[10:0]``, ``delay_ofs[7:0]``,
+``policy[1:0]``, ``min_mod_sep[3:0]``, ``e_lo[11:0]``, ``e_hi[11:0]``,
+``hist_base[31:0]``, ``radial_bins[8:0]``, ``tof_bins[4:0]``,
+``tof_bin_w[11:0]``, ``num_planes[8:0]``, ``list_base[31:0]``,
+``list_size[31:0]``, ``list_tail[31:0]``, ``list_irq_level[31:0]``), the
+inputs ``list_head[31:0]``, the per-lane pulse vectors ``single_in[23:0]``,
+``drop[23:0]``, ``overflow[23:0]``, ``timeout[23:0]``, ``link_error[23:0]``,
+the pulses ``accepted``, ``rejected``, ``resort_drop``, ``prompt_pair``,
+``delayed_pair``, ``prompt_multiple``, ``delayed_multiple``,
+``prompt_truncated``, ``delayed_truncated``, ``delay_overflow``,
+``out_of_range``, ``saturated[2:0]`` (a count), ``list_lost``,
+``bus_error_write``, ``bus_error_read``, the idle inputs ``merge_closed``,
+``coinc_idle``, ``list_idle``, ``hist_idle``, ``axi_idle``, and ``irq``.

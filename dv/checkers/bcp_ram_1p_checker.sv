@@ -1,0 +1,21 @@
+module bcp_ram_1p_checker #(
+    parameter int DEPTH = 256
+) (
+    input logic                     clk,
+    input logic                     en,
+    input logic [$clog2(DEPTH)-1:0] addr
+);
+
+  address_in_range :
+  assert property (@(posedge clk) en |-> int'(addr) < DEPTH)
+  else $error("address %0d beyond depth %0d", addr, DEPTH);
+
+endmodule
+
+bind bcp_ram_1p bcp_ram_1p_checker #(
+    .DEPTH(DEPTH)
+) checks (
+    .clk (clk),
+    .en  (en),
+    .addr(addr)
+);

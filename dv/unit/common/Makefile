@@ -1,0 +1,65 @@
+# usage: make -C dv/unit/common [run-<configuration>] [SEEDS="1 2 3"]
+
+ROOT := $(abspath ../../..)
+BUILD_DIR := $(ROOT)/build/common
+SEEDS ?= 1 2 3
+
+SRAM_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+
+VERILATOR_FLAGS := --binary --timing --assert --quiet -j 0 \
+	--timescale 1ns/1ps --x-assign unique --x-initial unique -I$(ROOT)/rtl
+
+# The macro configurations run the wrappers on the PDK functional models to
+# check the address and bit mask mapping.
+MACRO_FLAGS = $(ROOT)/mk/lint_waivers.vlt +define+FUNCTIONAL -GUSE_MACRO=1 \
+	-y $(SRAM_VERILOG) \
+	-v $(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	-v $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_ideal.v \
+	-v $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+
+# configuration: module and parameters
+sorter_8x18 := bcp_sorter -GDEPTH=8 -GKEY_W=18 -GDATA_W=24
+sorter_5x6 := bcp_sorter -GDEPTH=5 -GKEY_W=6 -GDATA_W=8
+fifo_4x20 := bcp_fifo -GDEPTH=4 -GWIDTH=20
+fifo_2x1 := bcp_fifo -GDEPTH=2 -GWIDTH=1
+fifo_16x72 := bcp_fifo -GDEPTH=16 -GWIDTH=72
+ram_1p_6144x32 := bcp_ram_1p -GDEPTH=6144 -GWIDTH=32
+ram_1p_200x20 := bcp_ram_1p -GDEPTH=200 -GWIDTH=20
+ram_1p_6144x32_macro := bcp_ram_1p -GDEPTH=6144 -GWIDTH=32 $(MACRO_FLAGS)
+ram_1p_200x20_macro := bcp_ram_1p -GDEPTH=200 -GWIDTH=20 $(MACRO_FLAGS)
+ram_1p_256x64_macro := bcp_ram_1p -GDEPTH=256 -GWIDTH=64 $(MACRO_FLAGS)
+ram_2p_128x64 := bcp_ram_2p -GDEPTH=128 -GWIDTH=64
+ram_2p_100x12 := bcp_ram_2p -GDEPTH=100 -GWIDTH=12
+ram_2p_128x64_macro := bcp_ram_2p -GDEPTH=128 -GWIDTH=64 $(MACRO_FLAGS)
+ram_2p_128x20_macro := bcp_ram_2p -GDEPTH=128 -GWIDTH=20 $(MACRO_FLAGS)
+ram_2p_64x64_macro := bcp_ram_2p -GDEPTH=64 -GWIDTH=64 $(MACRO_FLAGS)
+
+CONFIGS := sorter_8x18 sorter_5x6 fifo_4x20 fifo_2x1 fifo_16x72 \
+	ram_1p_6144x32 ram_1p_200x20 ram_1p_6144x32_macro ram_1p_200x20_macro \
+	ram_1p_256x64_macro ram_2p_128x64 ram_2p_100x12 ram_2p_128x64_macro \
+	ram_2p_128x20_macro ram_2p_64x64_macro
+
+SOURCES := $(wildcard $(ROOT)/rtl/*.v $(ROOT)/rtl/*.vh $(ROOT)/dv/checkers/*.sv *.sv)
+
+.PHONY: all build $(addprefix run-,$(CONFIGS))
+all: $(addprefix run-,$(CONFIGS))
+
+build: $(addprefix $(BUILD_DIR)/,$(addsuffix /Vtb,$(CONFIGS)))
+
+$(BUILD_DIR)/%/Vtb: $(SOURCES)
+	@mkdir -p $(@D)
+	verilator $(VERILATOR_FLAGS) -Mdir $(@D) -o Vtb \
+	  --top-module tb_$(firstword $($*)) $(wordlist 2,99,$($*)) \
+	  $(ROOT)/rtl/$(firstword $($*)).v \
+	  $(ROOT)/dv/checkers/$(firstword $($*))_checker.sv \
+	  tb_$(firstword $($*)).sv
+
+# random initial state, so nothing can rely on it
+$(addprefix run-,$(CONFIGS)): run-%: $(BUILD_DIR)/%/Vtb
+	@for seed in $(SEEDS); do \
+	  log=$(BUILD_DIR)/$*/seed$$seed.log; \
+	  $< +name=$* +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	    || { cat $$log; exit 1; }; \
+	  grep -q "^TEST $* PASSED" $$log || { cat $$log; exit 1; }; \
+	  echo "seed $$seed: `grep '^TEST' $$log`"; \
+	done

@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants listed in dv/mutants/mutants.tsv.
+
+The mutants are deliberate test bugs. Each is applied to a copy of the
+repository under build/mutants/, never to rtl/ itself.
+
+  mutants.py draw UNIT COUNT TEST     draw COUNT lines of UNIT once with shuf
+  mutants.py run [UNIT ...]           apply each row to a copy and run its test
+"""
+
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WORK = os.path.join(ROOT, "build", "mutants")
+COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
+
+UNIT_FILES = {
+    "ingress": ["rtl/bcp_ingress.v"],
+    "merge": ["rtl/bcp_merge_node.v", "rtl/bcp_merge.v"],
+    "calib": ["rtl/bcp_calib.v"],
+    "coinc": ["rtl/bcp_coinc*.v"],
+    "lor": ["rtl/bcp_lor.v"],
+    "hist": ["rtl/bcp_hist*.v"],
+    "list": ["rtl/bcp_list.v"],
+    "regs_axi": ["rtl/bcp_regs.v", "rtl/bcp_axi.v"],
+}
+
+# fixed operator list, the first that applies to a drawn line is used
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+CONTROL = re.compile(
+    r"\b(if|case)\b|valid|ready|state|closed|full|empty|count|pop|grant|last|done|idle|enable|_en\b"
+)
+SKIP = re.compile(
+    r"^\s*(//|input|output|inout|reg|wire|integer|localparam|parameter|module|endmodule|`|\.|assert|cover)"
+)
+
+
+def read_table():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    with open(TABLE) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def unit_files(unit):
+    import glob
+
+    files = []
+    for pattern in UNIT_FILES[unit]:
+        files.extend(sorted(glob.glob(os.path.join(ROOT, pattern))))
+    return [os.path.relpath(name, ROOT) for name in files]
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, text):
+            return re.sub(pattern, replacement, text, count=1)
+    return None
+
+
+def candidates(unit):
+    pools = {"control": [], "data": []}
+    for name in unit_files(unit):
+        with open(os.path.join(ROOT, name)) as handle:
+            for number, text in enumerate(handle, start=1):
+                code = text.split("//")[0].rstrip()
+                if not code.strip() or SKIP.match(code) or mutate(code) is None:
+                    continue
+                kind = "control" if CONTROL.search(code) else "data"
+                pools[kind].append(f"{name}:{number}")
+    return pools
+
+
+def shuf(items, count):
+    if count <= 0 or not items:
+        return []
+    result = subprocess.run(
+        ["shuf", "-n", str(count)],
+        input="\n".join(items) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return result.stdout.split()
+
+
+def draw(unit, count, test):
+    rows = read_table()
+    if any(row["unit"] == unit for row in rows):
+        sys.exit(f"mutants: {unit} was drawn already")
+    pools = candidates(unit)
+    control = (count + 1) // 2
+    picks = [("control", place) for place in shuf(pools["control"], control)]
+    picks += [("data", place) for place in shuf(pools["data"], count - len(picks))]
+    if len(picks) < count:
+        sys.exit(f"mutants: {unit} has only {len(picks)} candidate lines")
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    new_file = not os.path.exists(TABLE)
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "a") as handle:
+        if new_file:
+            handle.write(
+                "# deliberate test bugs: each row is applied to a copy of rtl/ only\n"
+            )
+            handle.write("\t".join(COLUMNS) + "\n")
+        for kind, place in picks:
+            name, number = place.rsplit(":", 1)
+            with open(os.path.join(ROOT, name)) as source:
+                old = source.read().splitlines()[int(number) - 1].strip()
+            new = mutate(old.split("//")[0].rstrip())
+            fields = [f"M{next_id:02d}", unit, kind, name, number, old, new, test]
+            handle.write("\t".join(fields) + "\n")
+            next_id += 1
+
+
+def apply(row, tree):
+    path = os.path.join(tree, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def run_one(row):
+    tree = os.path.join(WORK, row["id"])
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    for part in ["rtl", "dv", "mk", "Makefile"]:
+        source = os.path.join(ROOT, part)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(tree, part))
+        else:
+            shutil.copy(source, tree)
+    if not apply(row, tree):
+        return row, "line gone", ""
+    bench, test, seed = row["test"].split(":")
+    build = subprocess.run(
+        ["make", "-s", f"build-{bench}"], cwd=tree, capture_output=True, text=True
+    )
+    if build.returncode != 0:
+        return row, "build error", build.stdout[-2000:] + build.stderr[-2000:]
+    try:
+        result = subprocess.run(
+            ["make", "-s", "run-one", f"BENCH={bench}", f"TEST={test}", f"SEED={seed}"],
+            cwd=tree,
+            capture_output=True,
+            text=True,
+            timeout=900,
+        )
+    except subprocess.TimeoutExpired:
+        return row, "time-out", ""
+    output = result.stdout + result.stderr
+    if result.returncode == 0 and f"TEST {test} PASSED" in output:
+        return row, "survived", output[-400:]
+    if "%Fatal" in output or "%Error" in output:
+        return row, "killed", output[-400:]
+    return row, "no verdict", output[-400:]
+
+
+def run(units):
+    rows = [row for row in read_table() if not units or row["unit"] in units]
+    if not rows:
+        sys.exit("mutants: no rows to run")
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    outcome = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, verdict, detail in pool.map(run_one, rows):
+            outcome[row["id"]] = verdict
+            print(f"{row['id']} {row['unit']:8} {verdict:11} {row['file']}:{row['line']}")
+            if verdict in ("build error", "line gone"):
+                print(detail)
+    killed = sum(1 for verdict in outcome.values() if verdict == "killed")
+    failed = len(outcome) - killed
+    print(f"mutants: {killed} killed, {failed} not killed")
+    return 0 if failed == 0 else 1
+
+
+def main():
+    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
+        return 0
+    if len(sys.argv) >= 2 and sys.argv[1] == "run":
+        return run(sys.argv[2:])
+    sys.exit(__doc__)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
