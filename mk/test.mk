@@ -11,7 +11,7 @@ BENCH_BINARY_common = $(BUILD_DIR)/common/$(TEST)/Vtb
 RUN_FLAGS = +TEST=$(TEST) +SEED=$(SEED) +name=$(TEST) +seed=$(SEED) \
 	+verilator+seed+$(SEED) +verilator+rand+reset+2
 
-.PHONY: test ci mutants run-one build-common
+.PHONY: test ci mutants run-one build-common build-coinc
 test:
 	@python3 scripts/run_tests.py tests $(if $(TEST),--test $(TEST) --seed $(SEED))
 
@@ -28,3 +28,6 @@ build-common:
 run-one:
 	@test -x $(BENCH_BINARY_$(BENCH)) || { echo "bench $(BENCH) is not built"; exit 1; }
 	@$(BENCH_BINARY_$(BENCH)) $(RUN_FLAGS)
+
+build-coinc:
+	@$(MAKE) -s -C dv/unit/coinc build

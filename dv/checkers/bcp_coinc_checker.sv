@@ -1,0 +1,160 @@
+`include "bcp_defs.vh"
+
+module bcp_coinc_checker (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [`BCP_RUN_STATE_W-1:0] run_state,
+    input logic                        s_valid,
+    input logic                        s_ready,
+    input logic [   `BCP_SINGLE_W-1:0] s_single,
+    input logic [     `BCP_TIME_W-1:0] s_bound,
+    input logic                        s_bound_valid,
+    input logic                        m_valid,
+    input logic                        m_ready,
+    input logic [     `BCP_WORD_W-1:0] m_token,
+    input logic [                 4:0] write_pointer,
+    input logic [                 4:0] free_pointer,
+    input logic [                 4:0] prompt_pointer,
+    input logic                        take,
+    input logic                        delay_push,
+    input logic                        delay_pop,
+    input logic                        delay_full,
+    input logic                        delay_empty,
+    input logic                        delay_head_valid,
+    input logic                        mark_take,
+    input logic                        delayed_take,
+    input logic                        prompt_take,
+    input logic [     `BCP_TIME_W-1:0] mark_key,
+    input logic [     `BCP_TIME_W-1:0] delayed_key,
+    input logic [     `BCP_TIME_W-1:0] prompt_key
+);
+
+  localparam int TIME_W = `BCP_TIME_W;
+  localparam int RSB_DEPTH = 16;
+
+  logic [       4:0] rsb_count;
+  logic [       4:0] prompt_offset;
+  logic              idle_state;
+  logic [TIME_W-1:0] single_time;
+  logic [TIME_W-1:0] load_key;
+  logic              key_load;
+  logic              last_single_seen_reg;
+  logic [TIME_W-1:0] last_single_time_reg;
+  logic              last_key_seen_reg;
+  logic [TIME_W-1:0] last_key_reg;
+
+  function automatic logic earlier(input logic [TIME_W-1:0] first, input logic [TIME_W-1:0] second);
+    logic [TIME_W-1:0] distance;
+    distance = second - first;
+    return (distance != '0) && !distance[TIME_W-1];
+  endfunction
+
+  assign rsb_count     = write_pointer - free_pointer;
+  assign prompt_offset = prompt_pointer - free_pointer;
+  assign idle_state    = (run_state == `BCP_STATE_IDLE);
+  assign single_time   = s_single[`BCP_SINGLE_TIME];
+  assign key_load      = mark_take || delayed_take || prompt_take;
+  assign load_key      = mark_take ? mark_key : delayed_take ? delayed_key : prompt_key;
+
+  // History within a run. The floor also follows the bound, so a gap of
+  // more than 2^31 LSB between two singles does not alias.
+  always_ff @(posedge clk) begin
+    if (!rst_n || idle_state) begin
+      last_single_seen_reg <= 1'b0;
+      last_key_seen_reg    <= 1'b0;
+    end else begin
+      if (s_valid && s_ready) begin
+        last_single_seen_reg <= 1'b1;
+        last_single_time_reg <= single_time;
+      end else if (!s_valid && s_bound_valid && last_single_seen_reg && earlier(
+              last_single_time_reg, s_bound
+          )) begin
+        last_single_time_reg <= s_bound;
+      end
+      if (key_load) begin
+        last_key_seen_reg <= 1'b1;
+        last_key_reg      <= load_key;
+      end
+    end
+  end
+
+  // recent singles buffer
+  rsb_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) rsb_count <= RSB_DEPTH)
+  else $error("recent singles buffer holds %0d entries", rsb_count);
+
+  rsb_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> rsb_count < RSB_DEPTH);
+
+  // the prompt pointer stays between the free and the write pointer
+  rsb_prompt_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) prompt_offset <= rsb_count);
+
+  // delay buffer
+  delay_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) delay_push |-> !delay_full);
+
+  delay_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) delay_pop |-> delay_head_valid && !delay_empty);
+
+  delay_head_implies_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) delay_head_valid |-> !delay_empty);
+
+  // output handshake
+  output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+      m_token
+  ));
+
+  // key order of pairs and marks
+  keys_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    key_load && last_key_seen_reg && !idle_state |-> !earlier(
+      load_key, last_key_reg
+  ))
+  else $error("token key %08x after key %08x", load_key, last_key_reg);
+
+  one_token_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {mark_take, delayed_take, prompt_take}
+  ));
+
+  // input order
+  input_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_valid && s_ready && last_single_seen_reg && !idle_state |->
+      !earlier(
+      single_time, last_single_time_reg
+  ))
+  else $error("single at %08x after %08x", single_time, last_single_time_reg);
+
+endmodule
+
+bind bcp_coinc bcp_coinc_checker coinc_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .run_state       (run_state),
+    .s_valid         (s_valid),
+    .s_ready         (s_ready),
+    .s_single        (s_single),
+    .s_bound         (s_bound),
+    .s_bound_valid   (s_bound_valid),
+    .m_valid         (m_valid),
+    .m_ready         (m_ready),
+    .m_token         (m_token),
+    .write_pointer   (write_pointer_reg),
+    .free_pointer    (free_pointer_reg),
+    .prompt_pointer  (prompt_pointer_reg),
+    .take            (take),
+    .delay_push      (delay_push),
+    .delay_pop       (delay_pop),
+    .delay_full      (delay_full),
+    .delay_empty     (delay_empty),
+    .delay_head_valid(delay_head_valid),
+    .mark_take       (mark_take),
+    .delayed_take    (delayed_take),
+    .prompt_take     (prompt_take),
+    .mark_key        (mark_key),
+    .delayed_key     (delayed_result_key),
+    .prompt_key      (prompt_result_key)
+);
