@@ -1,5 +1,7 @@
-# Top module of lint and elab. A list runs the flows once per module.
-TOP ?= bcp_top
+# Top modules of lint and elab. A list runs the flows once per module. Shipped
+# modules that bcp_top does not instantiate are their own tops, so they are
+# linted too.
+TOP ?= bcp_top bcp_clock_gate bcp_ram_1p
 
 RTL_LIST := rtl/bcp.f
 BUILD_DIR := build
@@ -15,4 +17,5 @@ pdk-check:
 
 include mk/lint.mk
 include mk/elab.mk
+include mk/tb.mk
 include mk/test.mk

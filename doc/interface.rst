@@ -298,22 +298,22 @@ its time minus DISORDER and is stored. For every later word:
      - Condition (t is the word's time)
      - Outcome
    * - single
-     - t earlier than B
+     - (t - B) mod 2^32 in [2^31, 2^32)
      - late: dropped, counted as dropped, drop status bit set
-   * - single or heartbeat
+   * - single
      - (t - B) mod 2^32 in [2^24, 2^31)
-     - range error: dropped (a single is counted as dropped), drop status bit set
+     - range error: dropped, counted as dropped, drop status bit set
    * - single
      - otherwise
      - stored in the sorter, B rises to t - DISORDER
    * - heartbeat
-     - t earlier than B
+     - (t - B) mod 2^32 in [2^24, 2^32)
      - discarded
    * - heartbeat
      - otherwise
      - B rises to t
    * - link error
-     - any
+     - any, on an enabled lane
      - discarded, link error status bit set
 
 A word is kept when it is stored or raises B. Every single of a run is counted
@@ -522,12 +522,12 @@ LIST_SIZE bytes. The writer keeps an issue pointer, the ring offset at which the
 next burst starts. At the start of a run the issue pointer and LIST_HEAD are set
 to LIST_TAIL.
 
-A burst never crosses a 128-byte boundary. Its length is the smallest of 16,
-the words waiting and the beats left to the next 128-byte boundary. A burst goes
-out when it can reach that boundary (or 16 beats), or, while draining, once the
-coincidence unit has finished. A burst is held while it would make the issue
-pointer equal to LIST_TAIL, so equal pointers always mean an empty ring and the
-ring holds at most LIST_SIZE - 8 bytes of unread words. The issue pointer
+A burst never crosses a 128-byte boundary. Its length is the smaller of the
+words waiting and the beats left to the next 128-byte boundary (at most 16). A
+burst goes out when it can reach that boundary, or, while draining, once the
+coincidence unit has finished. A burst is held whole while it would make the
+issue pointer reach or pass LIST_TAIL, so equal pointers always mean an empty
+ring and the ring holds at most LIST_SIZE - 8 bytes of unread words. The issue pointer
 advances when the burst's AW is accepted, so several bursts can be in flight.
 LIST_HEAD advances past a burst when its B response returns, in issue order,
 whether or not the response is an error.
@@ -542,7 +542,8 @@ The writer never stalls the coincidence unit. A word that finds the FIFO full
 is dropped and counted in LIST_LOST, and a loss marker becomes pending. A
 pending marker is written into the FIFO in the first cycle in which the FIFO has
 room and no word arrives, and carries the number of words dropped since the
-previous marker. Until then every arriving word is dropped and counted. The
+previous marker. A marker counts as a waiting word once it is in the FIFO.
+Until then every arriving word is dropped and counted. The
 words that reach the ring are therefore the coincidence tokens in order, with
 gaps, and each gap is followed by a marker whose count equals its size. At the
 end of a drain a pending marker is written before the final burst. With
@@ -1040,6 +1041,38 @@ inputs ``list_head[31:0]``, the per-lane pulse vectors ``single_in[23:0]``,
 the pulses ``accepted``, ``rejected``, ``resort_drop``, ``prompt_pair``,
 ``delayed_pair``, ``prompt_multiple``, ``delayed_multiple``,
 ``prompt_truncated``, ``delayed_truncated``, ``delay_overflow``,
-``out_of_range``, ``saturated[2:0]`` (a count), ``list_lost``,
+``out_of_range``, ``saturated[7:0]`` (a count), ``list_lost``,
 ``bus_error_write``, ``bus_error_read``, the idle inputs ``merge_closed``,
 ``coinc_idle``, ``list_idle``, ``hist_idle``, ``axi_idle``, and ``irq``.
+
+``bcp_calib``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``e_lo[11:0]``,
+``e_hi[11:0]``, the ``s_*`` stream from the merge, the ``m_*`` stream to the
+coincidence unit, the table port ``cal_request``, ``cal_write``,
+``cal_addr[12:0]``, ``cal_wdata[25:0]``, ``cal_done``, ``cal_rdata[25:0]``,
+and the pulses ``accepted``, ``rejected`` and ``resort_drop``. The register
+block holds ``cal_request`` high until ``cal_done`` pulses, for a read or a
+write, and only in IDLE. Bits 15..0 of the table data are the gain and bits
+25..16 the offset.
+
+``bcp_lor``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``hist_base[31:0]``,
+``radial_bins[8:0]``, ``tof_bins[4:0]``, ``tof_bin_w[11:0]``,
+``num_planes[8:0]``, ``delay_mode``, ``s_valid``, ``s_token[63:0]`` (event
+words only), ``s_ready``, the increment stream ``m_valid``,
+``m_address[31:0]`` (byte address of the 64-bit word), ``m_lane[1:0]``,
+``m_negative``, ``m_ready``, the pulse ``out_of_range``, the table port
+``lut_request``, ``lut_write``, ``lut_addr[7:0]``, ``lut_wdata[8:0]``,
+``lut_done``, ``lut_rdata[8:0]`` (bit 8 valid, bits 7..0 plane), and
+``idle``. The ToF edges are built in the first cycles of a run, before any
+token can arrive.
+
+``bcp_hist``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``delay_mode``, the
+increment stream ``s_valid``, ``s_address[31:0]``, ``s_lane[1:0]``,
+``s_negative``, ``s_ready``, the AXI side ``m_axi_arvalid``,
+``m_axi_arready``, ``m_axi_araddr[31:0]``, ``m_axi_rvalid``,
+``m_axi_rready``, ``m_axi_rdata[63:0]``, ``m_axi_rresp[1:0]``,
+``m_axi_awvalid``, ``m_axi_awready``, ``m_axi_awaddr[31:0]``,
+``m_axi_wvalid``, ``m_axi_wready``, ``m_axi_wdata[63:0]``, ``m_axi_bvalid``,
+``m_axi_bready``, ``m_axi_bresp[1:0]`` (connected to the histogram slaves of
+``bcp_axi``), ``saturated[7:0]`` (increments lost this cycle, to saturation or
+a read error), and ``idle``. Bins are signed when ``delay_mode`` is SUBTRACT
+and unsigned otherwise.

@@ -1,0 +1,246 @@
+`include "bcp_defs.vh"
+
+module bcp_hist_checker #(
+    parameter int SLOTS      = 8,
+    parameter int WRITES     = 8,
+    parameter int FIFO_DEPTH = 32
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic [             `BCP_RUN_STATE_W-1:0] run_state,
+    input logic                                     s_valid,
+    input logic                                     s_ready,
+    input logic                                     m_axi_arvalid,
+    input logic                                     m_axi_arready,
+    input logic [                  `BCP_ADDR_W-1:0] m_axi_araddr,
+    input logic                                     m_axi_rvalid,
+    input logic                                     m_axi_rready,
+    input logic                                     m_axi_awvalid,
+    input logic                                     m_axi_awready,
+    input logic [                  `BCP_ADDR_W-1:0] m_axi_awaddr,
+    input logic                                     m_axi_wvalid,
+    input logic                                     m_axi_wready,
+    input logic [                  `BCP_DATA_W-1:0] m_axi_wdata,
+    input logic                                     m_axi_bvalid,
+    input logic                                     m_axi_bready,
+    input logic [                              7:0] saturated,
+    input logic                                     idle,
+    input logic [        $clog2(FIFO_DEPTH+1)-1:0] fifo_count,
+    input logic                                     head_valid,
+    input logic [                        SLOTS-1:0] slot_busy,
+    input logic [                 `BCP_ADDR_W-4:0] slot_word       [SLOTS],
+    input logic [                             15:0] slot_count      [SLOTS],
+    input logic [             $clog2(SLOTS+1)-1:0] order_count,
+    input logic [                       WRITES-1:0] write_busy,
+    input logic [                 `BCP_ADDR_W-4:0] write_word      [WRITES],
+    input logic [             $clog2(WRITES):0]     write_tail,
+    input logic [             $clog2(WRITES):0]     write_head,
+    input logic                                     write_push,
+    input logic                                     apply_fire,
+    input logic                                     apply_error,
+    input logic [                              5:0] apply_total
+);
+
+  localparam int WORD_W = `BCP_ADDR_W - 3;
+  localparam int LANES = 4;
+  localparam int COUNT_W = 4;
+  localparam int TOTAL_W = 32;
+
+  logic              idle_state;
+  logic              duplicate_slot;
+  logic              read_in_table;
+  logic [$clog2(WRITES):0] write_level;
+  logic [TOTAL_W-1:0] slot_held;
+  logic [TOTAL_W-1:0] held;
+  logic [TOTAL_W-1:0] busy_slots;
+  logic [TOTAL_W-1:0] busy_writes;
+  logic [TOTAL_W-1:0] accepted_reg;
+  logic [TOTAL_W-1:0] retired_reg;
+  logic [TOTAL_W-1:0] address_sent_reg;
+  logic [TOTAL_W-1:0] data_sent_reg;
+  logic [TOTAL_W-1:0] responses_reg;
+  logic               last_apply_reg;
+  logic               last_error_reg;
+  logic [        5:0] last_total_reg;
+
+  assign idle_state  = (run_state == `BCP_STATE_IDLE);
+  assign write_level = write_tail - write_head;
+
+  // structure
+  always_comb begin
+    duplicate_slot = 1'b0;
+    read_in_table = 1'b0;
+    slot_held = '0;
+    busy_slots = '0;
+    busy_writes = '0;
+    for (int first = 0; first < SLOTS; first++) begin
+      if (slot_busy[first]) begin
+        busy_slots = busy_slots + 1;
+        for (int lane = 0; lane < LANES; lane++)
+        slot_held = slot_held + TOTAL_W'(slot_count[first][lane*COUNT_W+:COUNT_W]);
+      end
+      for (int second = first + 1; second < SLOTS; second++) begin
+        if (slot_busy[first] && slot_busy[second] && slot_word[first] == slot_word[second])
+          duplicate_slot = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < WRITES; entry++) begin
+      if (write_busy[entry]) begin
+        busy_writes = busy_writes + 1;
+        if (write_word[entry] == m_axi_araddr[`BCP_ADDR_W-1:3]) read_in_table = 1'b1;
+      end
+    end
+    held = TOTAL_W'(fifo_count) + TOTAL_W'(head_valid) + slot_held;
+  end
+
+  unique_slot_words :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_slot);
+
+  no_read_of_pending_write :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> !read_in_table);
+
+  slots_match_read_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_slots <= SLOTS && busy_slots == TOTAL_W'(order_count));
+
+  read_data_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> order_count != '0);
+
+  write_table_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy_writes <= WRITES && busy_writes == TOTAL_W'(write_level));
+
+  write_table_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) write_push |-> busy_writes < WRITES);
+
+  write_table_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready |-> busy_writes != 0);
+
+  // AXI write channel counts, B only after both halves of a write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      address_sent_reg <= '0;
+      data_sent_reg    <= '0;
+      responses_reg    <= '0;
+    end else begin
+      address_sent_reg <= address_sent_reg + TOTAL_W'(m_axi_awvalid && m_axi_awready);
+      data_sent_reg    <= data_sent_reg + TOTAL_W'(m_axi_wvalid && m_axi_wready);
+      responses_reg    <= responses_reg + TOTAL_W'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  response_after_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready |-> responses_reg < address_sent_reg);
+
+  response_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready |-> responses_reg < data_sent_reg);
+
+  // handshakes
+  read_address_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ));
+
+  write_address_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ));
+
+  write_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ));
+
+  // Exactly-once accounting within a run. An increment is retired when its
+  // slot is applied, whether it landed or was counted on saturated.
+  always_ff @(posedge clk) begin
+    if (!rst_n || idle_state) begin
+      accepted_reg <= '0;
+      retired_reg  <= '0;
+    end else begin
+      accepted_reg <= accepted_reg + TOTAL_W'(s_valid && s_ready);
+      retired_reg  <= retired_reg + (apply_fire ? TOTAL_W'(apply_total) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_apply_reg <= 1'b0;
+      last_error_reg <= 1'b0;
+      last_total_reg <= '0;
+    end else begin
+      last_apply_reg <= apply_fire;
+      last_error_reg <= apply_error;
+      last_total_reg <= apply_total;
+    end
+  end
+
+  increments_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n || idle_state)
+      accepted_reg == retired_reg + held);
+
+  saturated_within_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) saturated <= {2'b00, last_total_reg});
+
+  saturated_only_after_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) !last_apply_reg |-> saturated == '0);
+
+  read_error_drops_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_apply_reg && last_error_reg |-> saturated == {2'b00, last_total_reg});
+
+  read_error_writes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_fire && apply_error |-> !write_push);
+
+  idle_means_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> held == '0 && busy_writes == 0 && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
+
+endmodule
+
+bind bcp_hist bcp_hist_checker #(
+    .SLOTS     (SLOTS),
+    .WRITES    (WRITES),
+    .FIFO_DEPTH(FIFO_DEPTH)
+) hist_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .run_state    (run_state),
+    .s_valid      (s_valid),
+    .s_ready      (s_ready),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .saturated    (saturated),
+    .idle         (idle),
+    .fifo_count   (fifo_count),
+    .head_valid   (head_valid_reg),
+    .slot_busy    (slot_busy_reg),
+    .slot_word    (slot_word_reg),
+    .slot_count   (slot_count_reg),
+    .order_count  (order_count),
+    .write_busy   (write_busy_reg),
+    .write_word   (write_word_reg),
+    .write_tail   (write_tail_reg),
+    .write_head   (write_head_reg),
+    .write_push   (write_push),
+    .apply_fire   (apply_fire),
+    .apply_error  (apply_error),
+    .apply_total  (apply_total)
+);

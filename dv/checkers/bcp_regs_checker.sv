@@ -1,0 +1,107 @@
+`include "bcp_defs.vh"
+`include "bcp_regmap.vh"
+
+module bcp_regs_checker #(
+    parameter int COUNTERS  = 16,
+    parameter int COUNTER_W = 32
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          s_apb_psel,
+    input logic                          s_apb_penable,
+    input logic                          s_apb_pready,
+    input logic                          s_apb_pslverr,
+    input logic [  `BCP_RUN_STATE_W-1:0] state,
+    input logic                          run_start,
+    input logic                          done,
+    input logic                          done_irq,
+    input logic [COUNTERS*COUNTER_W-1:0] counters
+);
+
+  localparam logic [`BCP_RUN_STATE_W-1:0] IDLE = `BCP_STATE_IDLE;
+  localparam logic [`BCP_RUN_STATE_W-1:0] RUNNING = `BCP_STATE_RUNNING;
+  localparam logic [`BCP_RUN_STATE_W-1:0] DRAINING = `BCP_STATE_DRAINING;
+
+  // largest step of one counter in one cycle, a full SATURATED count
+  localparam logic [COUNTER_W-1:0] MAX_STEP = 255;
+
+  logic [`BCP_RUN_STATE_W-1:0] state_last_reg;
+
+  // run state
+  state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == IDLE || state == RUNNING || state == DRAINING);
+
+  idle_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == IDLE |=> state == IDLE || state == RUNNING);
+
+  running_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == RUNNING |=> state == RUNNING || state == DRAINING);
+
+  draining_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == DRAINING |=> state == DRAINING || state == IDLE);
+
+  run_start_from_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) run_start |-> state == IDLE);
+
+  run_start_enters_running :
+  assert property (@(posedge clk) disable iff (!rst_n) run_start |=> state == RUNNING);
+
+  // Previous values are kept in flops rather than taken with $past, because
+  // in Verilator 5.052 $past in a generate loop reads the wrong instance.
+  always_ff @(posedge clk) state_last_reg <= state;
+
+  // done
+  done_on_drain_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !done ##1 done |-> state_last_reg == DRAINING && state == IDLE);
+
+  done_irq_on_drain_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !done_irq ##1 done_irq |-> state_last_reg == DRAINING && state == IDLE);
+
+  drain_end_sets_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == DRAINING ##1 state == IDLE |-> done && done_irq);
+
+  // apb
+  error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_pslverr |-> s_apb_pready && s_apb_psel && s_apb_penable);
+
+  // Counters only clear at a run start. Otherwise a counter moves forward by
+  // at most one cycle's worth of events, modulo 2^32.
+  for (genvar index = 0; index < COUNTERS; index++) begin : gen_counter
+    logic [COUNTER_W-1:0] value;
+    logic [COUNTER_W-1:0] value_last_reg;
+
+    assign value = counters[COUNTER_W*index+:COUNTER_W];
+
+    always_ff @(posedge clk) value_last_reg <= value;
+
+    counter_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n) run_start |=> value == '0);
+
+    counter_forward :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !run_start |=> value - value_last_reg <= MAX_STEP);
+  end
+
+endmodule
+
+bind bcp_regs bcp_regs_checker regs_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pready (s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .state        (state_reg),
+    .run_start    (run_start),
+    .done         (done_reg),
+    .done_irq     (irq_status_reg[`BCP_IRQ_DONE]),
+    .counters     (counter_reg)
+);

@@ -1,0 +1,963 @@
+// what happened to one link transfer of a run
+typedef enum int {
+  BCP_FATE_STORED,
+  BCP_FATE_HEARTBEAT,
+  BCP_FATE_STALE,
+  BCP_FATE_LATE,
+  BCP_FATE_RANGE,
+  BCP_FATE_LINK_ERROR,
+  BCP_FATE_TIMED_OUT,
+  BCP_FATE_DISABLED
+} bcp_fate_e;
+
+typedef struct {
+  longint      time_u;
+  int          module_id;
+  int          crystal;
+  int          energy;
+  int          xfer;
+  logic [49:0] time50;
+} bcp_model_single_t;
+
+typedef enum int {
+  BCP_TOKEN_MARK = 0,
+  BCP_TOKEN_DELAYED = 1,
+  BCP_TOKEN_PROMPT = 2
+} bcp_token_kind_e;
+
+typedef struct {
+  longint          key;
+  bcp_token_kind_e kind;
+  int              opener;
+  int              follower;
+  logic [63:0]     word;
+  bit              optional;
+} bcp_token_t;
+
+typedef struct {
+  int  opener;
+  bit  delayed;
+  int  followers[$];
+  bit  truncated;
+  bit  multiple;
+  int  pairs;
+} bcp_window_t;
+
+// counters in register order from SINGLES_IN
+typedef enum int {
+  BCP_CNT_SINGLES_IN,
+  BCP_CNT_ACCEPTED,
+  BCP_CNT_REJECTED,
+  BCP_CNT_DROPPED,
+  BCP_CNT_SORTER_OVERFLOWS,
+  BCP_CNT_PROMPTS,
+  BCP_CNT_DELAYS,
+  BCP_CNT_PROMPT_MULTIPLES,
+  BCP_CNT_DELAYED_MULTIPLES,
+  BCP_CNT_PROMPT_TRUNCATED,
+  BCP_CNT_DELAYED_TRUNCATED,
+  BCP_CNT_DELAY_OVERFLOWS,
+  BCP_CNT_OUT_OF_RANGE,
+  BCP_CNT_SATURATED,
+  BCP_CNT_LIST_LOST,
+  BCP_CNT_BUS_ERRORS
+} bcp_counter_e;
+
+localparam int BCP_COUNTERS = 16;
+
+typedef int bcp_index_q_t[$];
+
+function automatic string bcp_counter_name(int index);
+  bcp_counter_e counter;
+  counter = bcp_counter_e'(index);
+  return counter.name().substr(8, counter.name().len() - 1);
+endfunction
+
+function automatic logic [11:0] bcp_counter_addr(int index);
+  return BCP_REG_SINGLES_IN + 12'(4 * index);
+endfunction
+
+// list words
+function automatic logic [63:0] bcp_mark_word(logic [39:0] coarse);
+  return {3'b100, 21'd0, coarse};
+endfunction
+
+function automatic logic [63:0] bcp_gate_word(int input_index, bit level, logic [39:0] coarse);
+  return {3'b101, 18'd0, level, 2'(input_index), coarse};
+endfunction
+
+function automatic logic [63:0] bcp_pair_word(bit delayed, int crystal_a, int crystal_b, int dt,
+                                              int energy_a, int energy_b);
+  logic [63:0] word;
+  word = '0;
+  word[62] = delayed;
+  word[`BCP_WORD_XTAL_A] = 13'(crystal_a);
+  word[`BCP_WORD_XTAL_B] = 13'(crystal_b);
+  word[`BCP_WORD_DT] = 12'(dt);
+  word[`BCP_WORD_ENERGY_A] = 12'(energy_a);
+  word[`BCP_WORD_ENERGY_B] = 12'(energy_b);
+  return word;
+endfunction
+
+// A ternary of two string literals pads the shorter one, so notes go through here.
+function automatic string bcp_note(bit show, string text);
+  if (!show) return "";
+  return {" (", text, ")"};
+endfunction
+
+function automatic string bcp_word_text(logic [63:0] word);
+  logic signed [11:0] dt;
+  string kind;
+  dt = word[`BCP_WORD_DT];
+  kind = word[62] ? "delayed" : "prompt";
+  case (word[63:61])
+    3'b100: return $sformatf("mark %0d", word[39:0]);
+    3'b101: return $sformatf("gate in%0d=%0d at %0d", word[41:40], word[42], word[39:0]);
+    3'b110: return $sformatf("loss %0d", word[31:0]);
+    3'b111: return $sformatf("bad type %016h", word);
+    default:
+      return $sformatf("%s %0d-%0d dt %0d e %0d/%0d", kind, word[61:49], word[48:36], dt,
+                       word[23:12], word[11:0]);
+  endcase
+endfunction
+
+class bcp_model;
+
+  // settings
+  logic [23:0] module_en = 24'hFF_FFFF;
+  int          link_timeout = 100;
+  int          coinc_win = 262;
+  int          delay_ofs = 64;
+  int          policy = 0;
+  int          min_mod_sep = 6;
+  bit          list_en = 1'b1;
+
+  // the run
+  longint unsigned start_cycle;
+  longint unsigned stop_cycle;
+  bcp_link_xfer_t  xfers[$];
+
+  // results per transfer
+  bcp_fate_e fate[$];
+  longint    xfer_time_u[$];
+  longint    lane_bound_u[$];
+
+  // lanes
+  bit          seeded;
+  int          seed_xfer;
+  logic [39:0] seed_coarse;
+  longint      seed_key_u;
+  logic [31:0] reference32;
+  longint      max_kept_u;
+  logic [23:0] timeout_status;
+  logic [23:0] link_error_status;
+  logic [23:0] drop_status;
+  logic [23:0] drop_status_free;
+  logic [23:0] link_error_status_free;
+  int          ambiguous_timeouts;
+
+  // stream and coincidences
+  bcp_model_single_t stream[$];
+  bit                repeat_hit[$];
+  bcp_window_t       prompt_windows[$];
+  bcp_window_t       delayed_windows[$];
+  bcp_token_t        tokens[$];
+  int                certain_tokens;
+
+  int unsigned counter[BCP_COUNTERS];
+  bit          counter_known[BCP_COUNTERS];
+
+  function void set_run(const ref bcp_link_xfer_t all[$], input longint unsigned start,
+                        input longint unsigned stop);
+    start_cycle = start;
+    stop_cycle = stop;
+    xfers.delete();
+    foreach (all[i]) if (all[i].cycle > start && all[i].cycle <= stop) xfers.push_back(all[i]);
+    sort_xfers();
+  endfunction
+
+  // cycle order, lane order within a cycle, arrival order within a lane
+  function void sort_xfers();
+    bcp_link_xfer_t sorted[$];
+    int index[$];
+    foreach (xfers[i]) index.push_back(i);
+    index = merge_sort(index, 1);
+    foreach (index[i]) sorted.push_back(xfers[index[i]]);
+    xfers = sorted;
+  endfunction
+
+  function longint time_delay();
+    return longint'(delay_ofs) * 1024;
+  endfunction
+
+  // ordering used by the sorts: 1 xfers by cycle and lane, 2 singles by time and module
+  function bit comes_first(int mode, int a, int b);
+    if (mode == 1) begin
+      if (xfers[a].cycle != xfers[b].cycle) return xfers[a].cycle < xfers[b].cycle;
+      if (xfers[a].lane != xfers[b].lane) return xfers[a].lane < xfers[b].lane;
+      return a < b;
+    end
+    if (stream[a].time_u != stream[b].time_u) return stream[a].time_u < stream[b].time_u;
+    if (stream[a].module_id != stream[b].module_id) return stream[a].module_id < stream[b].module_id;
+    return stream[a].xfer < stream[b].xfer;
+  endfunction
+
+  function automatic void merge_halves(ref int index[$], input int mode, input int low,
+                                       input int middle, input int high);
+    int left[$];
+    int right[$];
+    int l;
+    int r;
+    for (int i = low; i < middle; i++) left.push_back(index[i]);
+    for (int i = middle; i < high; i++) right.push_back(index[i]);
+    l = 0;
+    r = 0;
+    for (int i = low; i < high; i++) begin
+      if (r >= right.size() || (l < left.size() && !comes_first(mode, right[r], left[l])))
+        index[i] = left[l++];
+      else index[i] = right[r++];
+    end
+  endfunction
+
+  function automatic bcp_index_q_t merge_sort(int index[$], int mode);
+    for (int width = 1; width < index.size(); width *= 2)
+      for (int low = 0; low < index.size(); low += 2 * width) begin
+        int middle;
+        int high;
+        middle = (low + width < index.size()) ? low + width : index.size();
+        high = (low + 2 * width < index.size()) ? low + 2 * width : index.size();
+        if (middle < high) merge_halves(index, mode, low, middle, high);
+      end
+    return index;
+  endfunction
+
+  function void clear_results();
+    fate.delete();
+    xfer_time_u.delete();
+    lane_bound_u.delete();
+    stream.delete();
+    repeat_hit.delete();
+    prompt_windows.delete();
+    delayed_windows.delete();
+    tokens.delete();
+    certain_tokens = 0;
+    seeded = 0;
+    seed_xfer = -1;
+    seed_coarse = '0;
+    seed_key_u = 0;
+    max_kept_u = 0;
+    timeout_status = '0;
+    link_error_status = '0;
+    drop_status = '0;
+    drop_status_free = '0;
+    link_error_status_free = '0;
+    ambiguous_timeouts = 0;
+    foreach (counter[i]) begin
+      counter[i] = 0;
+      counter_known[i] = 1'b1;
+    end
+    counter_known[BCP_CNT_LIST_LOST] = 1'b0;
+  endfunction
+
+  function void predict();
+    clear_results();
+    run_lanes();
+    build_stream();
+    find_repeat_hits();
+    open_windows();
+    build_tokens();
+  endfunction
+
+  // the coarse time of a position in unwrapped time, for marks and gate words
+  function logic [39:0] coarse_at(longint time_u);
+    longint ticks;
+    ticks = (time_u - seed_key_u) >>> 10;
+    return seed_coarse + 40'(ticks);
+  endfunction
+
+  // A lane's timer counts microsecond ticks of unknown phase, so a gap is a
+  // timeout only beyond LINK_TIMEOUT us and certainly none below LINK_TIMEOUT - 1.
+  function int timer_verdict(longint unsigned gap);
+    longint unsigned low;
+    longint unsigned high;
+    if (link_timeout == 0) return 0;
+    low = longint'(link_timeout - 1) * 64;
+    high = longint'(link_timeout) * 64 + 4;
+    low = low > 4 ? low - 4 : 0;
+    if (gap > high) return 1;
+    if (gap >= low) return -1;
+    return 0;
+  endfunction
+
+  function void run_lanes();
+    bit          lane_seeded[24];
+    longint      bound_u[24];
+    bit          lane_timed_out[24];
+    longint unsigned last_kept[24];
+    bit          have_reference;
+
+    have_reference = 0;
+    for (int lane = 0; lane < 24; lane++) begin
+      lane_seeded[lane] = 0;
+      bound_u[lane] = 0;
+      lane_timed_out[lane] = 0;
+      last_kept[lane] = start_cycle;
+    end
+
+    foreach (xfers[i]) begin
+      int          lane;
+      logic [71:0] word;
+      logic [1:0]  kind;
+      logic [31:0] time32;
+      logic [31:0] distance;
+      longint      time_u;
+      bcp_fate_e   outcome;
+      int          verdict;
+
+      lane = xfers[i].lane;
+      word = xfers[i].word;
+      kind = word[71:70];
+      time32 = word[31:0];
+      time_u = 0;
+
+      if (!module_en[lane]) begin
+        fate.push_back(BCP_FATE_DISABLED);
+        xfer_time_u.push_back(0);
+        lane_bound_u.push_back(bound_u[lane]);
+        continue;
+      end
+
+      if (kind[1] == 1'b0 && !have_reference) begin
+        have_reference = 1;
+        reference32 = time32;
+      end
+
+      if (!lane_timed_out[lane]) begin
+        verdict = timer_verdict(xfers[i].cycle - last_kept[lane]);
+        if (verdict < 0) ambiguous_timeouts++;
+        if (verdict > 0) begin
+          lane_timed_out[lane] = 1;
+          timeout_status[lane] = 1'b1;
+        end
+      end
+
+      if (kind == BCP_KIND_SINGLE) counter[BCP_CNT_SINGLES_IN]++;
+
+      if (lane_timed_out[lane]) begin
+        if (kind == BCP_KIND_SINGLE) begin
+          counter[BCP_CNT_DROPPED]++;
+          drop_status_free[lane] = 1'b1;
+        end
+        if (kind[1]) link_error_status_free[lane] = 1'b1;
+        fate.push_back(BCP_FATE_TIMED_OUT);
+        xfer_time_u.push_back(0);
+        lane_bound_u.push_back(bound_u[lane]);
+        continue;
+      end
+
+      if (kind[1]) begin
+        link_error_status[lane] = 1'b1;
+        fate.push_back(BCP_FATE_LINK_ERROR);
+        xfer_time_u.push_back(0);
+        lane_bound_u.push_back(bound_u[lane]);
+        continue;
+      end
+
+      if (!lane_seeded[lane]) begin
+        distance = time32 - reference32;
+        time_u = longint'($signed(distance));
+        lane_seeded[lane] = 1;
+        bound_u[lane] = (kind == BCP_KIND_SINGLE) ? time_u - 16777 : time_u;
+        outcome = (kind == BCP_KIND_SINGLE) ? BCP_FATE_STORED : BCP_FATE_HEARTBEAT;
+      end else begin
+        distance = time32 - 32'(bound_u[lane] + longint'(reference32));
+        if (distance > 32'h8000_0000) begin
+          time_u = bound_u[lane] + longint'(distance) - 64'sh1_0000_0000;
+          outcome = (kind == BCP_KIND_SINGLE) ? BCP_FATE_LATE : BCP_FATE_STALE;
+        end else begin
+          time_u = bound_u[lane] + longint'(distance);
+          if (distance >= 32'h0100_0000 && distance < 32'h8000_0000) outcome = BCP_FATE_RANGE;
+          else if (kind == BCP_KIND_SINGLE) begin
+            outcome = BCP_FATE_STORED;
+            if (time_u - 16777 > bound_u[lane]) bound_u[lane] = time_u - 16777;
+          end else begin
+            outcome = BCP_FATE_HEARTBEAT;
+            bound_u[lane] = time_u;
+          end
+        end
+      end
+
+      case (outcome)
+        BCP_FATE_STORED, BCP_FATE_HEARTBEAT: begin
+          last_kept[lane] = xfers[i].cycle;
+          if (!seeded || time_u > max_kept_u) max_kept_u = time_u;
+          if (!seeded) begin
+            seeded = 1;
+            seed_xfer = i;
+            seed_coarse = word[49:10];
+            seed_key_u = time_u - longint'(word[9:0]);
+          end
+        end
+        BCP_FATE_LATE: begin
+          counter[BCP_CNT_DROPPED]++;
+          drop_status[lane] = 1'b1;
+        end
+        BCP_FATE_RANGE: begin
+          if (kind == BCP_KIND_SINGLE) counter[BCP_CNT_DROPPED]++;
+          drop_status[lane] = 1'b1;
+        end
+        default: ;
+      endcase
+      fate.push_back(outcome);
+      xfer_time_u.push_back(time_u);
+      lane_bound_u.push_back(bound_u[lane]);
+    end
+
+    // quiet lanes up to the drain
+    for (int lane = 0; lane < 24; lane++) begin
+      int verdict;
+      if (!module_en[lane] || lane_timed_out[lane]) continue;
+      verdict = timer_verdict(stop_cycle - last_kept[lane]);
+      if (verdict < 0) ambiguous_timeouts++;
+      if (verdict > 0) timeout_status[lane] = 1'b1;
+    end
+  endfunction
+
+  function void build_stream();
+    bcp_model_single_t kept[$];
+    int index[$];
+    foreach (xfers[i]) begin
+      bcp_model_single_t single;
+      if (fate[i] != BCP_FATE_STORED) continue;
+      single.time_u = xfer_time_u[i];
+      single.module_id = xfers[i].lane;
+      single.crystal = int'(xfers[i].word[57:50]);
+      single.energy = int'(xfers[i].word[69:58]);
+      single.xfer = i;
+      single.time50 = xfers[i].word[49:0];
+      kept.push_back(single);
+    end
+    stream = kept;
+    foreach (stream[i]) index.push_back(i);
+    index = merge_sort(index, 2);
+    foreach (index[i]) stream[i] = kept[index[i]];
+    counter[BCP_CNT_ACCEPTED] = stream.size();
+  endfunction
+
+  function int global_crystal(int position);
+    return stream[position].module_id * 256 + stream[position].crystal;
+  endfunction
+
+  function void find_repeat_hits();
+    foreach (stream[i]) begin
+      bit hit;
+      hit = 0;
+      for (int j = i - 1; j >= 0 && j >= i - 8; j--)
+        if (global_crystal(j) == global_crystal(i) && stream[i].time_u - stream[j].time_u <= coinc_win)
+          hit = 1;
+      repeat_hit.push_back(hit);
+    end
+  endfunction
+
+  function bit good_pair(int a, int b);
+    int separation;
+    if (stream[a].module_id == stream[b].module_id) return 0;
+    separation = stream[a].module_id - stream[b].module_id;
+    if (separation < 0) separation = -separation;
+    if (24 - separation < separation) separation = 24 - separation;
+    return separation >= min_mod_sep;
+  endfunction
+
+  // examine 8 singles from first, in the time range [low, low + W]
+  function bcp_window_t examine(int opener, bit delayed, int first, longint low);
+    bcp_window_t window;
+    window.opener = opener;
+    window.delayed = delayed;
+    window.truncated = 0;
+    window.pairs = 0;
+    for (int j = first; j < first + 8 && j < stream.size(); j++)
+      if (stream[j].time_u >= low && stream[j].time_u <= low + coinc_win && !repeat_hit[j])
+        window.followers.push_back(j);
+    if (first + 8 < stream.size() && stream[first+8].time_u >= low &&
+        stream[first+8].time_u <= low + coinc_win)
+      window.truncated = 1;
+    window.multiple = window.truncated || window.followers.size() >= 2;
+    return window;
+  endfunction
+
+  function void open_windows();
+    bit     single_window;
+    bit     prompt_open;
+    bit     delayed_open;
+    longint last_prompt;
+    longint last_delayed;
+    int     first_delayed;
+
+    single_window = policy != 0;
+    prompt_open = 0;
+    delayed_open = 0;
+    last_prompt = 0;
+    last_delayed = 0;
+    first_delayed = 0;
+
+    foreach (stream[i]) begin
+      longint start;
+      if (repeat_hit[i]) continue;
+
+      if (!single_window || !prompt_open || stream[i].time_u > last_prompt + coinc_win) begin
+        prompt_windows.push_back(examine(i, 0, i + 1, stream[i].time_u));
+        prompt_open = 1;
+        last_prompt = stream[i].time_u;
+      end
+
+      if (!single_window || !delayed_open || stream[i].time_u > last_delayed + coinc_win) begin
+        start = stream[i].time_u + time_delay();
+        while (first_delayed < stream.size() && stream[first_delayed].time_u < start)
+          first_delayed++;
+        delayed_windows.push_back(examine(i, 1, first_delayed, start));
+        delayed_open = 1;
+        last_delayed = stream[i].time_u;
+      end
+    end
+  endfunction
+
+  function void window_tokens(bit is_delayed, int index, ref bcp_token_t list[$]);
+    bcp_window_t window;
+    int chosen[$];
+    int best;
+    longint opener_time;
+
+    window = is_delayed ? delayed_windows[index] : prompt_windows[index];
+
+    if (window.delayed) begin
+      if (window.multiple) counter[BCP_CNT_DELAYED_MULTIPLES]++;
+      if (window.truncated) counter[BCP_CNT_DELAYED_TRUNCATED]++;
+    end else begin
+      if (window.multiple) counter[BCP_CNT_PROMPT_MULTIPLES]++;
+      if (window.truncated) counter[BCP_CNT_PROMPT_TRUNCATED]++;
+    end
+
+    if (!window.multiple) begin
+      foreach (window.followers[f])
+        if (good_pair(window.opener, window.followers[f])) chosen.push_back(window.followers[f]);
+    end else if (policy == 0) begin
+      foreach (window.followers[f])
+        if (good_pair(window.opener, window.followers[f])) chosen.push_back(window.followers[f]);
+    end else if (policy == 2) begin
+      best = -1;
+      foreach (window.followers[f])
+        if (good_pair(window.opener, window.followers[f]))
+          if (best < 0 || stream[window.followers[f]].energy > stream[best].energy)
+            best = window.followers[f];
+      if (best >= 0) chosen.push_back(best);
+    end
+
+    opener_time = stream[window.opener].time_u + (window.delayed ? time_delay() : 0);
+    foreach (chosen[f]) begin
+      bcp_token_t token;
+      int a;
+      int b;
+      longint time_a;
+      longint time_b;
+      if (global_crystal(window.opener) < global_crystal(chosen[f])) begin
+        a = window.opener;
+        b = chosen[f];
+        time_a = opener_time;
+        time_b = stream[b].time_u;
+      end else begin
+        a = chosen[f];
+        b = window.opener;
+        time_a = stream[a].time_u;
+        time_b = opener_time;
+      end
+      token.key = opener_time;
+      token.kind = window.delayed ? BCP_TOKEN_DELAYED : BCP_TOKEN_PROMPT;
+      token.opener = window.opener;
+      token.follower = chosen[f];
+      token.optional = 0;
+      token.word = bcp_pair_word(window.delayed, global_crystal(a), global_crystal(b),
+                                 int'(time_b - time_a), stream[a].energy, stream[b].energy);
+      list.push_back(token);
+    end
+    if (window.delayed) begin
+      delayed_windows[index].pairs = chosen.size();
+      counter[BCP_CNT_DELAYS] += chosen.size();
+    end else begin
+      prompt_windows[index].pairs = chosen.size();
+      counter[BCP_CNT_PROMPTS] += chosen.size();
+    end
+  endfunction
+
+  function bit token_before(bcp_token_t a, bcp_token_t b);
+    if (a.key != b.key) return a.key < b.key;
+    if (a.kind != b.kind) return a.kind < b.kind;
+    if (a.opener != b.opener) return a.opener < b.opener;
+    return a.follower < b.follower;
+  endfunction
+
+  // Marks up to the last single's time less W are certain. Later ones up to
+  // the highest kept time may come or not, but only as a run in key order.
+  function void build_tokens();
+    bcp_token_t marks[$];
+    bcp_token_t delayed[$];
+    bcp_token_t prompts[$];
+    int         next[3];
+    longint     last_single;
+
+    foreach (prompt_windows[w]) window_tokens(0, w, prompts);
+    foreach (delayed_windows[w]) window_tokens(1, w, delayed);
+
+    if (seeded) begin
+      last_single = stream.size() > 0 ? stream[stream.size()-1].time_u : 0;
+      for (longint k = 0; ; k++) begin
+        bcp_token_t token;
+        token.key = seed_key_u + k * 64000 * 1024;
+        if (token.key + coinc_win >= max_kept_u) break;
+        token.kind = BCP_TOKEN_MARK;
+        token.opener = -1;
+        token.follower = int'(k);
+        token.word = bcp_mark_word(seed_coarse + 40'(k * 64000));
+        token.optional = stream.size() == 0 || token.key + coinc_win >= last_single;
+        marks.push_back(token);
+      end
+    end
+
+    next = '{0, 0, 0};
+    forever begin
+      int pick;
+      pick = -1;
+      if (next[0] < marks.size()) pick = 0;
+      if (next[1] < delayed.size() && (pick < 0 || token_before(delayed[next[1]], marks[next[0]])))
+        pick = 1;
+      if (next[2] < prompts.size()) begin
+        if (pick < 0) pick = 2;
+        else if (pick == 0 && token_before(prompts[next[2]], marks[next[0]])) pick = 2;
+        else if (pick == 1 && token_before(prompts[next[2]], delayed[next[1]])) pick = 2;
+      end
+      if (pick < 0) break;
+      case (pick)
+        0: tokens.push_back(marks[next[0]++]);
+        1: tokens.push_back(delayed[next[1]++]);
+        default: tokens.push_back(prompts[next[2]++]);
+      endcase
+    end
+
+    foreach (tokens[i]) if (!tokens[i].optional) certain_tokens = i + 1;
+    if (!list_en) tokens.delete();
+  endfunction
+
+  // Where the stream bound can lie at a cycle: no later than any time sent a
+  // little after it, and no earlier than every lane bound some cycles before.
+  // Lanes still unseeded leave no lower limit.
+  function void bound_limits(longint unsigned cycle, int unsigned lag, int unsigned lead,
+                             output bit has_lower, output longint lower, output longint upper);
+    bit     lane_seen[24];
+    longint lane_bound[24];
+    bit     has_upper;
+    foreach (lane_seen[lane]) lane_seen[lane] = 0;
+    has_upper = 0;
+    upper = 0;
+    foreach (xfers[i]) begin
+      if (xfers[i].cycle > cycle + lead) break;
+      if (fate[i] != BCP_FATE_STORED && fate[i] != BCP_FATE_HEARTBEAT) continue;
+      if (!has_upper || xfer_time_u[i] > upper) upper = xfer_time_u[i];
+      has_upper = 1;
+      if (xfers[i].cycle + lag <= cycle) begin
+        lane_seen[xfers[i].lane] = 1;
+        lane_bound[xfers[i].lane] = lane_bound_u[i];
+      end
+    end
+    has_lower = 1;
+    lower = 0;
+    for (int lane = 0; lane < 24; lane++) begin
+      if (!module_en[lane] || timeout_status[lane]) continue;
+      if (!lane_seen[lane]) begin
+        has_lower = 0;
+        break;
+      end
+      if (lower == 0 || lane_bound[lane] < lower) lower = lane_bound[lane];
+    end
+  endfunction
+
+  // lanes whose sorter still held a single above their bound when the drain began
+  function int lanes_holding_at_stop();
+    bit     holding[24];
+    longint final_bound[24];
+    int     count;
+    foreach (holding[lane]) holding[lane] = 0;
+    foreach (xfers[i])
+      if (fate[i] == BCP_FATE_STORED || fate[i] == BCP_FATE_HEARTBEAT)
+        final_bound[xfers[i].lane] = lane_bound_u[i];
+    foreach (xfers[i])
+      if (fate[i] == BCP_FATE_STORED && xfer_time_u[i] > final_bound[xfers[i].lane])
+        holding[xfers[i].lane] = 1;
+    count = 0;
+    foreach (holding[lane]) count += holding[lane];
+    return count;
+  endfunction
+
+  function longint coarse_to_u(logic [39:0] coarse);
+    logic [39:0] ticks;
+    ticks = coarse - seed_coarse;
+    return seed_key_u + longint'($signed(ticks)) * 1024;
+  endfunction
+
+  function void report(int limit = 40);
+    $display("model: %0d transfers, %0d singles, %0d tokens (%0d certain)", xfers.size(),
+             stream.size(), tokens.size(), certain_tokens);
+    for (int i = 0; i < BCP_COUNTERS; i++)
+      $display("model:   %-18s %0d%s", bcp_counter_name(i), counter[i], bcp_note(!counter_known[i], "free"));
+    foreach (tokens[i]) begin
+      if (i >= limit) break;
+      $display("model:   token %0d key %0d %s%s", i, tokens[i].key, bcp_word_text(tokens[i].word),
+               bcp_note(tokens[i].optional, "optional"));
+    end
+  endfunction
+
+endclass
+
+// A hand-worked case: settings, link words at cycle offsets from RUN = 1, and
+// the list words and counters worked out by hand.
+class bcp_case;
+  string          name;
+  string          settings[string];
+  longint unsigned stop_offset;
+  bcp_link_xfer_t stimulus[$];
+  logic [63:0]    expected_words[$];
+  bit             expected_optional[$];
+  int unsigned    expected_counter[string];
+  logic [31:0]    expected_status[string];
+  int             errors;
+
+  function new(string name);
+    this.name = name;
+    stop_offset = 0;
+    errors = 0;
+  endfunction
+
+  static function logic [49:0] parse_time(string text);
+    longint unsigned coarse;
+    int unsigned fine;
+    fine = 0;
+    if ($sscanf(text, "%d.%d", coarse, fine) < 1) return '0;
+    return {coarse[39:0], fine[9:0]};
+  endfunction
+
+  // $sscanf gives -1 when the line is shorter than the format, so split by hand
+  static function int split(string line, ref string field[8]);
+    int count;
+    int start;
+    count = 0;
+    start = -1;
+    for (int i = 0; i <= line.len(); i++) begin
+      bit blank;
+      blank = i == line.len() || line[i] == " " || line[i] == "\t" || line[i] == "\n" ||
+              line[i] == "\r";
+      if (!blank && start < 0) start = i;
+      if (blank && start >= 0) begin
+        if (count < 8) field[count] = line.substr(start, i - 1);
+        count++;
+        start = -1;
+      end
+    end
+    return count;
+  endfunction
+
+  function void add_single(longint unsigned offset, int lane, logic [49:0] time50, int crystal,
+                          int energy);
+    bcp_single_t single;
+    single.time50 = time50;
+    single.module_id = 5'(lane);
+    single.crystal = 8'(crystal);
+    single.energy = 12'(energy);
+    stimulus.push_back('{offset, lane, bcp_single_word(single)});
+  endfunction
+
+  function void add_heartbeat(longint unsigned offset, int lane, logic [49:0] time50);
+    stimulus.push_back('{offset, lane, bcp_heartbeat_word(time50)});
+  endfunction
+
+  function void add_expected_event(logic [63:0] word);
+    expected_words.push_back(word);
+    expected_optional.push_back(0);
+  endfunction
+
+  // the earliest heartbeat among the words of the first offset, for the link time base
+  function logic [49:0] first_time();
+    longint unsigned first_offset;
+    logic [49:0] earliest;
+    bit found;
+    first_offset = stimulus[0].cycle;
+    foreach (stimulus[i]) if (stimulus[i].cycle < first_offset) first_offset = stimulus[i].cycle;
+    found = 0;
+    earliest = stimulus[0].word[49:0];
+    foreach (stimulus[i])
+      if (stimulus[i].cycle == first_offset &&
+          (!found || bcp_time_before(stimulus[i].word[31:0], earliest[31:0]))) begin
+        earliest = stimulus[i].word[49:0];
+        found = 1;
+      end
+    return earliest;
+  endfunction
+
+  function bit load(string path);
+    int    file;
+    int    line_number;
+    string line;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $display("case %s: cannot open %s", name, path);
+      return 0;
+    end
+    line_number = 0;
+    while ($fgets(line, file) > 0) begin
+      string keyword;
+      string field[8];
+      int    count;
+      line_number++;
+      for (int i = 0; i < line.len(); i++)
+        if (line[i] == "#") begin
+          line = line.substr(0, i - 1);
+          break;
+        end
+      count = split(line, field);
+      if (count == 0) continue;
+      keyword = field[0];
+      for (int i = 0; i < 7; i++) field[i] = field[i+1];
+      if (!parse_line(keyword, field, count - 1)) begin
+        $display("case %s: %s line %0d not understood: %s", name, path, line_number, line);
+        errors++;
+      end
+    end
+    $fclose(file);
+    return errors == 0;
+  endfunction
+
+  function bit parse_line(string keyword, string field[8], int count);
+    bcp_link_xfer_t xfer;
+    bcp_single_t    single;
+    case (keyword)
+      "set": begin
+        if (count != 2) return 0;
+        settings[field[0]] = field[1];
+      end
+      "stop": begin
+        if (count != 1) return 0;
+        stop_offset = field[0].atoi();
+      end
+      "single": begin
+        if (count != 5) return 0;
+        xfer.cycle = field[0].atoi();
+        xfer.lane = field[1].atoi();
+        single.time50 = parse_time(field[2]);
+        single.module_id = 5'(xfer.lane);
+        single.crystal = 8'(field[3].atoi());
+        single.energy = 12'(field[4].atoi());
+        xfer.word = bcp_single_word(single);
+        stimulus.push_back(xfer);
+      end
+      "heartbeat": begin
+        if (count != 3) return 0;
+        xfer.cycle = field[0].atoi();
+        xfer.lane = field[1].atoi();
+        xfer.word = bcp_heartbeat_word(parse_time(field[2]));
+        stimulus.push_back(xfer);
+      end
+      "error": begin
+        if (count != 2) return 0;
+        xfer.cycle = field[0].atoi();
+        xfer.lane = field[1].atoi();
+        xfer.word = {2'b10, 70'd0};
+        stimulus.push_back(xfer);
+      end
+      "prompt", "delayed": begin
+        if (count != 5) return 0;
+        expected_words.push_back(bcp_pair_word(keyword == "delayed", field[0].atoi(),
+                                               field[1].atoi(), field[2].atoi(),
+                                               field[3].atoi(), field[4].atoi()));
+        expected_optional.push_back(0);
+      end
+      "mark", "tail_mark": begin
+        logic [49:0] mark_time;
+        if (count != 1) return 0;
+        mark_time = parse_time({field[0], ".0"});
+        expected_words.push_back(bcp_mark_word(mark_time[49:10]));
+        expected_optional.push_back(keyword == "tail_mark");
+      end
+      "count": begin
+        if (count != 2) return 0;
+        expected_counter[field[0]] = field[1].atoi();
+      end
+      "status": begin
+        if (count != 2) return 0;
+        expected_status[field[0]] = field[1].atohex();
+      end
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  function void apply(bcp_model model);
+    if (settings.exists("MODULE_EN")) model.module_en = 24'(settings["MODULE_EN"].atohex());
+    if (settings.exists("LINK_TIMEOUT")) model.link_timeout = settings["LINK_TIMEOUT"].atoi();
+    if (settings.exists("COINC_WIN")) model.coinc_win = settings["COINC_WIN"].atoi();
+    if (settings.exists("DELAY_OFS")) model.delay_ofs = settings["DELAY_OFS"].atoi();
+    if (settings.exists("POLICY")) model.policy = settings["POLICY"].atoi();
+    if (settings.exists("MIN_MOD_SEP")) model.min_mod_sep = settings["MIN_MOD_SEP"].atoi();
+  endfunction
+
+  // the model against the hand-worked expectations, with transfers at their offsets
+  function int check_model(bcp_model model);
+    bcp_link_xfer_t offered[$];
+    int mismatches;
+    mismatches = 0;
+    apply(model);
+    foreach (stimulus[i]) begin
+      bcp_link_xfer_t xfer;
+      xfer = stimulus[i];
+      xfer.cycle = xfer.cycle + 101;
+      offered.push_back(xfer);
+    end
+    model.set_run(offered, 100, 101 + stop_offset);
+    model.predict();
+
+    if (model.tokens.size() != expected_words.size()) begin
+      $display("case %s: %0d tokens, expected %0d", name, model.tokens.size(), expected_words.size());
+      mismatches++;
+    end
+    foreach (expected_words[i]) begin
+      if (i >= model.tokens.size()) break;
+      if (model.tokens[i].word !== expected_words[i] || model.tokens[i].optional != expected_optional[i]) begin
+        $display("case %s: token %0d is %s%s, expected %s%s", name, i,
+                 bcp_word_text(model.tokens[i].word), bcp_note(model.tokens[i].optional, "optional"),
+                 bcp_word_text(expected_words[i]), bcp_note(expected_optional[i], "optional"));
+        mismatches++;
+      end
+    end
+    for (int i = 0; i < BCP_COUNTERS; i++) begin
+      string counter_name;
+      counter_name = bcp_counter_name(i);
+      if (expected_counter.exists(counter_name) && expected_counter[counter_name] != model.counter[i]) begin
+        $display("case %s: %s is %0d, expected %0d", name, counter_name, model.counter[i],
+                 expected_counter[counter_name]);
+        mismatches++;
+      end
+    end
+    foreach (expected_status[status_name]) begin
+      logic [31:0] value;
+      case (status_name)
+        "TIMEOUT_STATUS": value = 32'(model.timeout_status);
+        "LINK_ERROR_STATUS": value = 32'(model.link_error_status);
+        "DROP_STATUS": value = 32'(model.drop_status);
+        default: value = 'x;
+      endcase
+      if (value !== expected_status[status_name]) begin
+        $display("case %s: %s is %0h, expected %0h", name, status_name, value,
+                 expected_status[status_name]);
+        mismatches++;
+      end
+    end
+    if (mismatches != 0) model.report();
+    return mismatches;
+  endfunction
+endclass

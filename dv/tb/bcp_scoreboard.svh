@@ -1,0 +1,412 @@
+// register settings of one run
+class bcp_run_settings;
+  logic [23:0] module_en = 24'hFF_FFFF;
+  int unsigned link_timeout = 100;
+  int unsigned coinc_win = 262;
+  int unsigned delay_ofs = 64;
+  int unsigned policy = 0;
+  int unsigned min_mod_sep = 6;
+  bit          list_en = 1;
+  logic [31:0] list_base = 32'h0001_0000;
+  logic [31:0] list_size = 32'd4096;
+
+  function void apply(bcp_model model);
+    model.module_en = module_en;
+    model.link_timeout = link_timeout;
+    model.coinc_win = coinc_win;
+    model.delay_ofs = delay_ofs;
+    model.policy = policy;
+    model.min_mod_sep = min_mod_sep;
+    model.list_en = list_en;
+  endfunction
+
+  function void take(const ref string settings[string]);
+    if (settings.exists("MODULE_EN")) module_en = 24'(settings["MODULE_EN"].atohex());
+    if (settings.exists("LINK_TIMEOUT")) link_timeout = settings["LINK_TIMEOUT"].atoi();
+    if (settings.exists("COINC_WIN")) coinc_win = settings["COINC_WIN"].atoi();
+    if (settings.exists("DELAY_OFS")) delay_ofs = settings["DELAY_OFS"].atoi();
+    if (settings.exists("POLICY")) policy = settings["POLICY"].atoi();
+    if (settings.exists("MIN_MOD_SEP")) min_mod_sep = settings["MIN_MOD_SEP"].atoi();
+  endfunction
+endclass
+
+// Software side of the list ring, and the end-of-run comparison against the
+// model.
+class bcp_scoreboard;
+  bcp_env          env;
+  bcp_model        model;
+  bcp_run_settings settings;
+  string           name = "scoreboard";
+
+  // software knobs
+  int unsigned tail_interval = 64;
+  bit          paused = 0;
+  int unsigned read_limit = 0;
+
+  // ring state as software sees it
+  logic [31:0] tail = 0;
+  logic [31:0] head = 0;
+  logic [63:0] observed[$];
+  int unsigned reads;
+  int unsigned max_unread;
+  bit          full_seen;
+
+  // expectations a test can relax
+  bit expect_no_overflow = 1;
+  bit check_status_bits = 1;
+  bit allow_list_loss = 0;
+
+  // results of the last comparison
+  int unsigned markers;
+  int unsigned marker_total;
+  int unsigned gate_words;
+  int unsigned event_words;
+  int unsigned mark_words;
+  logic [31:0] counter_value[BCP_COUNTERS];
+
+  protected bit   servicing;
+  protected bit   service_stopped;
+  protected int   beats_seen;
+  protected bit   unread[longint unsigned];
+  protected logic [63:0] gates[$];
+  protected int   mismatches;
+
+  function new(bcp_env env);
+    this.env = env;
+    model = new();
+    settings = new();
+  endfunction
+
+  function void error(string message);
+    mismatches++;
+    bcp_error(name, message);
+  endfunction
+
+  // after a reset every register is back at its reset value
+  function void forget_ring();
+    tail = 0;
+    head = 0;
+    unread.delete();
+    beats_seen = env.dram.beats.size();
+  endfunction
+
+  task write(logic [11:0] addr, logic [31:0] data);
+    env.write_expect(addr, data);
+  endtask
+
+  task read(input logic [11:0] addr, output logic [31:0] data);
+    bit slverr;
+    env.read_reg(addr, data, slverr);
+    if (slverr) error($sformatf("read of %h got PSLVERR", addr));
+  endtask
+
+  task load_settings();
+    write(BCP_REG_CONFIG, {31'd0, settings.list_en});
+    write(BCP_REG_MODULE_EN, 32'(settings.module_en));
+    write(BCP_REG_LINK_TIMEOUT, settings.link_timeout);
+    write(BCP_REG_COINC_WIN, settings.coinc_win);
+    write(BCP_REG_DELAY_OFS, settings.delay_ofs);
+    write(BCP_REG_POLICY, settings.policy);
+    write(BCP_REG_MIN_MOD_SEP, settings.min_mod_sep);
+
+    // LIST_TAIL must stay below LIST_SIZE at every write
+    if (tail >= settings.list_size) begin
+      tail = 0;
+      write(BCP_REG_LIST_TAIL, 0);
+    end
+    write(BCP_REG_LIST_BASE, settings.list_base);
+    write(BCP_REG_LIST_SIZE, settings.list_size);
+    env.dram.clear_regions();
+    env.dram.add_region("list", settings.list_base, settings.list_size);
+  endtask
+
+  // RUN = 1 with software reading the ring alongside
+  task start_run();
+    observed.delete();
+    gates.delete();
+    unread.delete();
+    beats_seen = env.dram.beats.size();
+    head = tail;
+    max_unread = 0;
+    full_seen = 0;
+    env.start_run();
+    servicing = 1;
+    service_stopped = 0;
+    fork
+      service_loop();
+    join_none
+  endtask
+
+  task stop_service();
+    if (!servicing) return;
+    servicing = 0;
+    wait (service_stopped);
+  endtask
+
+  // RUN = 0, then DONE, then the last words
+  task finish_run(longint unsigned max_cycles = 400_000);
+    env.stop_run();
+    env.wait_done(max_cycles);
+    finish_drained();
+  endtask
+
+  // for tests that wrote RUN = 0 and saw DONE themselves
+  task finish_drained();
+    stop_service();
+    service_once();
+  endtask
+
+  protected task service_loop();
+    while (servicing) begin
+      if (!paused) service_once();
+      env.wait_cycles(tail_interval);
+    end
+    service_stopped = 1;
+  endtask
+
+  protected function void take_beats();
+    while (beats_seen < env.dram.beats.size()) begin
+      bcp_dram_beat_t beat;
+      longint unsigned offset;
+      beat = env.dram.beats[beats_seen++];
+      if (beat.id != `BCP_ID_LIST) continue;
+      if (beat.addr < settings.list_base || beat.addr >= settings.list_base + settings.list_size)
+        continue;
+      offset = beat.addr - settings.list_base;
+      if (unread.exists(offset))
+        error($sformatf("list write at ring offset %0h overwrote an unread word", offset));
+      unread[offset] = 1;
+    end
+  endfunction
+
+  task service_once();
+    logic [31:0] new_head;
+    int unsigned count;
+    read(BCP_REG_LIST_HEAD, new_head);
+    take_beats();
+    if (new_head >= settings.list_size || new_head[2:0] != 0) begin
+      error($sformatf("LIST_HEAD %h outside the ring", new_head));
+      return;
+    end
+    head = new_head;
+    count = ((head - tail + settings.list_size) % settings.list_size) / 8;
+    if (count > max_unread) max_unread = count;
+    if (count == settings.list_size / 8 - 1) full_seen = 1;
+    if (read_limit != 0 && count > read_limit) count = read_limit;
+    for (int unsigned i = 0; i < count; i++) begin
+      longint unsigned offset;
+      offset = (tail + 8 * i) % settings.list_size;
+      if (!unread.exists(offset))
+        error($sformatf("ring offset %0h lies below LIST_HEAD but was never written", offset));
+      unread.delete(offset);
+      observed.push_back(env.dram.peek(settings.list_base + offset));
+    end
+    reads++;
+    if (count != 0) begin
+      tail = (tail + 8 * count) % settings.list_size;
+      write(BCP_REG_LIST_TAIL, tail);
+    end
+  endtask
+
+  // model, list, gates, counters and status of the run just finished
+  task check_run(string label = "run");
+    bcp_run_record run;
+    run = env.last_run();
+    if (run == null || !run.stopped) begin
+      error("no finished run to check");
+      return;
+    end
+    settings.apply(model);
+    model.set_run(run.xfers, run.start_cycle, run.stop_cycle);
+    model.predict();
+    if (model.ambiguous_timeouts != 0)
+      error($sformatf("%0d link gaps lie where a timeout may or may not happen; the stimulus is ambiguous",
+                      model.ambiguous_timeouts));
+    take_beats();
+    if (unread.size() != 0) error($sformatf("%0d list words written after LIST_HEAD", unread.size()));
+    compare_list();
+    check_gates();
+    check_registers();
+    bcp_info(name, $sformatf(
+             "%s: %0d transfers, %0d singles, %0d words (%0d events, %0d marks, %0d gates, %0d markers for %0d lost), most unread %0d",
+             label, model.xfers.size(), model.stream.size(), observed.size(), event_words,
+             mark_words, gate_words, markers, marker_total, max_unread));
+  endtask
+
+  function void show_context(int position, int expected_at);
+    for (int i = position - 3; i <= position + 3; i++)
+      if (i >= 0 && i < observed.size()) $display("  observed %0d: %s", i, bcp_word_text(observed[i]));
+    for (int i = expected_at - 3; i <= expected_at + 3; i++)
+      if (i >= 0 && i < model.tokens.size())
+        $display("  expected %0d: %s%s key %0d", i, bcp_word_text(model.tokens[i].word),
+                 bcp_note(model.tokens[i].optional, "optional"), model.tokens[i].key);
+  endfunction
+
+  // Gaps from a full FIFO are followed by a marker with their size. Marks
+  // that may or may not come are skipped when absent, but once one is absent
+  // no later one may appear.
+  function void compare_list();
+    int  next;
+    bit  mark_missing;
+    int  failures;
+    markers = 0;
+    marker_total = 0;
+    gate_words = 0;
+    event_words = 0;
+    mark_words = 0;
+    next = 0;
+    mark_missing = 0;
+    failures = 0;
+    foreach (observed[i]) begin
+      logic [63:0] word;
+      word = observed[i];
+      case (word[63:61])
+        3'b101: begin
+          gates.push_back(word);
+          gate_words++;
+          continue;
+        end
+        3'b110: begin
+          markers++;
+          marker_total += word[31:0];
+          if (word[60:32] != 0) error($sformatf("loss marker %h has bits set above the count", word));
+          if (word[31:0] == 0) error("loss marker with a count of zero");
+          next += word[31:0];
+          if (next > model.tokens.size()) begin
+            error($sformatf("loss marker %0d at word %0d runs past the %0d expected tokens",
+                            word[31:0], i, model.tokens.size()));
+            return;
+          end
+          continue;
+        end
+        3'b111: begin
+          error($sformatf("word %0d has the unused type 111: %h", i, word));
+          continue;
+        end
+        default: ;
+      endcase
+      if (word[63:61] == 3'b100) mark_words++;
+      else event_words++;
+      while (next < model.tokens.size() && model.tokens[next].optional &&
+             model.tokens[next].word !== word) begin
+        mark_missing = 1;
+        next++;
+      end
+      if (next >= model.tokens.size() || model.tokens[next].word !== word) begin
+        error($sformatf("word %0d is %s, expected %s", i, bcp_word_text(word),
+                        next < model.tokens.size() ? bcp_word_text(model.tokens[next].word) :
+                                                     "nothing more"));
+        show_context(i, next);
+        if (++failures >= 3) return;
+        continue;
+      end
+      if (model.tokens[next].optional && mark_missing)
+        error($sformatf("word %0d, %s, comes after an earlier optional mark was left out", i,
+                        bcp_word_text(word)));
+      next++;
+    end
+    while (next < model.tokens.size() && model.tokens[next].optional) next++;
+    if (next < model.tokens.size()) begin
+      error($sformatf("list ended after %0d of %0d expected tokens, next %s", next,
+                      model.tokens.size(), bcp_word_text(model.tokens[next].word)));
+      show_context(observed.size() - 1, next);
+    end
+    if (markers != 0 && !allow_list_loss)
+      error($sformatf("%0d words lost to a full FIFO in a test that expects none", marker_total));
+  endfunction
+
+  // one word per edge, in edge order per input, at a plausible stream time
+  function void check_gates();
+    bcp_gate_edge_t edges[4][$];
+    int             seen[4];
+    longint         last_time[4];
+    foreach (env.gate.edges[i]) begin
+      bcp_gate_edge_t edge_record;
+      edge_record = env.gate.edges[i];
+      if (edge_record.cycle > model.start_cycle && edge_record.cycle + 8 <= model.stop_cycle)
+        edges[edge_record.index].push_back(edge_record);
+    end
+    foreach (seen[i]) seen[i] = 0;
+    foreach (gates[g]) begin
+      int     index;
+      bit     has_lower;
+      longint lower;
+      longint upper;
+      longint gate_time;
+      bcp_gate_edge_t edge_record;
+      index = int'(gates[g][41:40]);
+      if (gates[g][60:43] != 0) error($sformatf("gate word %h has unused bits set", gates[g]));
+      if (seen[index] >= edges[index].size()) begin
+        error($sformatf("gate word %s has no edge left on input %0d", bcp_word_text(gates[g]), index));
+        continue;
+      end
+      edge_record = edges[index][seen[index]];
+      if (gates[g][42] != edge_record.level)
+        error($sformatf("gate word %s for the edge to %0d at cycle %0d", bcp_word_text(gates[g]),
+                        edge_record.level, edge_record.cycle));
+      gate_time = model.coarse_to_u(gates[g][39:0]);
+      model.bound_limits(edge_record.cycle, 200, 16, has_lower, lower, upper);
+      if (has_lower && gate_time + 2048 < lower)
+        error($sformatf("gate word %s for the edge at cycle %0d lies before every lane bound 200 cycles earlier",
+                        bcp_word_text(gates[g]), edge_record.cycle));
+      if (gate_time > upper)
+        error($sformatf("gate word %s for the edge at cycle %0d lies after every time sent by then",
+                        bcp_word_text(gates[g]), edge_record.cycle));
+      if (seen[index] != 0 && gate_time < last_time[index])
+        error($sformatf("gate word %s goes back in time on its input", bcp_word_text(gates[g])));
+      last_time[index] = gate_time;
+      seen[index]++;
+    end
+    foreach (edges[i])
+      if (seen[i] != edges[i].size())
+        error($sformatf("input %0d had %0d edges in the run, %0d gate words", i, edges[i].size(), seen[i]));
+  endfunction
+
+  task read_counters();
+    for (int i = 0; i < BCP_COUNTERS; i++) read(bcp_counter_addr(i), counter_value[i]);
+  endtask
+
+  task check_registers();
+    logic [31:0] value;
+    read(BCP_REG_STATUS, value);
+    if (value[2:0] != 3'b100) error($sformatf("STATUS %h after the drain, expected IDLE with DONE", value));
+
+    read_counters();
+    if (counter_value[BCP_CNT_SORTER_OVERFLOWS] != 0) begin
+      if (expect_no_overflow || mismatches != 0)
+        error($sformatf("SORTER_OVERFLOWS %0d, so the prediction is not exact",
+                        counter_value[BCP_CNT_SORTER_OVERFLOWS]));
+      else
+        bcp_info(name, $sformatf("SORTER_OVERFLOWS %0d without effect on the list",
+                                 counter_value[BCP_CNT_SORTER_OVERFLOWS]));
+    end
+    for (int i = 0; i < BCP_COUNTERS; i++) begin
+      if (i == BCP_CNT_SORTER_OVERFLOWS) continue;
+      if (i == BCP_CNT_LIST_LOST) begin
+        if (counter_value[i] != marker_total)
+          error($sformatf("LIST_LOST %0d, the markers add up to %0d", counter_value[i], marker_total));
+      end else if (model.counter_known[i] && counter_value[i] != model.counter[i])
+        error($sformatf("%s %0d, expected %0d", bcp_counter_name(i), counter_value[i], model.counter[i]));
+    end
+    if (counter_value[BCP_CNT_SINGLES_IN] != counter_value[BCP_CNT_ACCEPTED] +
+        counter_value[BCP_CNT_REJECTED] + counter_value[BCP_CNT_DROPPED])
+      error($sformatf("SINGLES_IN %0d is not ACCEPTED %0d + REJECTED %0d + DROPPED %0d",
+                      counter_value[BCP_CNT_SINGLES_IN], counter_value[BCP_CNT_ACCEPTED],
+                      counter_value[BCP_CNT_REJECTED], counter_value[BCP_CNT_DROPPED]));
+
+    if (!check_status_bits) return;
+    read(BCP_REG_TIMEOUT_STATUS, value);
+    if (value != 32'(model.timeout_status))
+      error($sformatf("TIMEOUT_STATUS %h, expected %h", value, model.timeout_status));
+    read(BCP_REG_LINK_ERROR_STATUS, value);
+    if ((value & ~32'(model.link_error_status_free)) != 32'(model.link_error_status))
+      error($sformatf("LINK_ERROR_STATUS %h, expected %h", value, model.link_error_status));
+    read(BCP_REG_DROP_STATUS, value);
+    if ((value & ~32'(model.drop_status_free)) != 32'(model.drop_status))
+      error($sformatf("DROP_STATUS %h, expected %h", value, model.drop_status));
+  endtask
+
+  function int unsigned error_count();
+    return mismatches;
+  endfunction
+endclass

@@ -1,0 +1,29 @@
+# Testbench build with Verilator. TB_RTL_LIST can point at another file list
+# to build the testbench around a stand-in for bcp_top.
+BUILD_DIR ?= build
+RTL_LIST ?= rtl/bcp.f
+
+TB_DIR ?= $(BUILD_DIR)/tb
+TB_RTL_LIST ?= $(RTL_LIST)
+TB_SOURCES := dv/tb/bcp_tb_if.sv dv/tb/bcp_tb_pkg.sv $(sort $(wildcard dv/checkers/*.sv)) \
+	dv/tb/bcp_tb_top.sv
+TB_RTL_FILES := $(filter-out +% -%,$(file <$(TB_RTL_LIST)))
+TB_DEPS := $(TB_SOURCES) $(wildcard dv/tb/*.svh) $(TB_RTL_LIST) $(TB_RTL_FILES) $(wildcard rtl/*.vh)
+
+
+# TB_TRACE=1 builds with FST tracing, dumped by +TRACE at run time
+TB_TRACE ?=
+
+TB_VERILATOR = verilator --binary --timing --assert -j 0 --quiet-stats \
+	-MAKEFLAGS -s --timescale 1ns/100fs -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY \
+	--x-assign unique --x-initial unique \
+	-Irtl -Idv/tb --top-module bcp_tb_top -Mdir $(TB_DIR) $(if $(TB_TRACE),--trace-fst --trace-structs)
+
+.PHONY: tb tb-run build-top
+tb build-top: $(TB_DIR)/Vbcp_tb_top
+
+$(TB_DIR)/Vbcp_tb_top: $(TB_DEPS)
+	$(TB_VERILATOR) -f $(TB_RTL_LIST) $(TB_SOURCES)
+
+tb-run: $(TB_DIR)/Vbcp_tb_top
+	$(TB_DIR)/Vbcp_tb_top +TEST=$(TEST) +SEED=$(SEED)

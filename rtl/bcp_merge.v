@@ -1,0 +1,87 @@
+`include "bcp_defs.vh"
+
+module bcp_merge (
+    input                                   clk,
+    input                                   rst_n,
+    input  [              `BCP_NUM_MOD-1:0] s_valid,
+    input  [`BCP_NUM_MOD*`BCP_SINGLE_W-1:0] s_single,
+    output [              `BCP_NUM_MOD-1:0] s_ready,
+    input  [  `BCP_NUM_MOD*`BCP_TIME_W-1:0] s_bound,
+    input  [              `BCP_NUM_MOD-1:0] s_bound_valid,
+    input  [              `BCP_NUM_MOD-1:0] s_closed,
+    output                                  m_valid,
+    output [             `BCP_SINGLE_W-1:0] m_single,
+    input                                   m_ready,
+    output [               `BCP_TIME_W-1:0] m_bound,
+    output                                  m_bound_valid,
+    output                                  m_closed
+);
+
+  localparam LANES = `BCP_NUM_MOD;
+  localparam NODES = LANES - 1;
+  localparam STREAMS = LANES + NODES;
+  localparam TIME_W = `BCP_TIME_W;
+  localparam SINGLE_W = `BCP_SINGLE_W;
+
+  // Streams 0 to 23 are the lanes and stream 24 + n is the output of node n.
+  // Node n merges streams 2n and 2n + 1, so the levels hold 12, 6, 3, 1 and 1
+  // nodes and the last stream is the root output.
+  wire [         STREAMS-1:0] stream_valid;
+  wire [STREAMS*SINGLE_W-1:0] stream_single;
+  wire [         STREAMS-1:0] stream_ready;
+  wire [  STREAMS*TIME_W-1:0] stream_bound;
+  wire [         STREAMS-1:0] stream_bound_valid;
+  wire [         STREAMS-1:0] stream_closed;
+
+  // lanes
+  assign stream_valid[LANES-1:0]           = s_valid;
+  assign stream_single[LANES*SINGLE_W-1:0] = s_single;
+  assign s_ready                           = stream_ready[LANES-1:0];
+  assign stream_bound[LANES*TIME_W-1:0]    = s_bound;
+  assign stream_bound_valid[LANES-1:0]     = s_bound_valid;
+  assign stream_closed[LANES-1:0]          = s_closed;
+
+  // root
+  assign m_valid                           = stream_valid[STREAMS-1];
+  assign m_single                          = stream_single[(STREAMS-1)*SINGLE_W+:SINGLE_W];
+  assign stream_ready[STREAMS-1]           = m_ready;
+  assign m_bound                           = stream_bound[(STREAMS-1)*TIME_W+:TIME_W];
+  assign m_bound_valid                     = stream_bound_valid[STREAMS-1];
+  assign m_closed                          = stream_closed[STREAMS-1];
+
+  genvar node;
+  generate
+    for (node = 0; node < NODES; node = node + 1) begin : gen_node
+      // The third level leaves lanes 16 to 23 over (stream 44), and the last
+      // node pairs them with lanes 0 to 15 (stream 45). Those go on the left
+      // to keep the lower lanes first.
+      localparam LEFT = (node == NODES - 1) ? 2 * node + 1 : 2 * node;
+      localparam RIGHT = (node == NODES - 1) ? 2 * node : 2 * node + 1;
+      localparam OUTPUT = LANES + node;
+
+      bcp_merge_node merge_node (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .s_left_valid       (stream_valid[LEFT]),
+          .s_left_single      (stream_single[LEFT*SINGLE_W+:SINGLE_W]),
+          .s_left_ready       (stream_ready[LEFT]),
+          .s_left_bound       (stream_bound[LEFT*TIME_W+:TIME_W]),
+          .s_left_bound_valid (stream_bound_valid[LEFT]),
+          .s_left_closed      (stream_closed[LEFT]),
+          .s_right_valid      (stream_valid[RIGHT]),
+          .s_right_single     (stream_single[RIGHT*SINGLE_W+:SINGLE_W]),
+          .s_right_ready      (stream_ready[RIGHT]),
+          .s_right_bound      (stream_bound[RIGHT*TIME_W+:TIME_W]),
+          .s_right_bound_valid(stream_bound_valid[RIGHT]),
+          .s_right_closed     (stream_closed[RIGHT]),
+          .m_valid            (stream_valid[OUTPUT]),
+          .m_single           (stream_single[OUTPUT*SINGLE_W+:SINGLE_W]),
+          .m_ready            (stream_ready[OUTPUT]),
+          .m_bound            (stream_bound[OUTPUT*TIME_W+:TIME_W]),
+          .m_bound_valid      (stream_bound_valid[OUTPUT]),
+          .m_closed           (stream_closed[OUTPUT])
+      );
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,143 @@
+`include "bcp_defs.vh"
+
+module bcp_merge_node #(
+    parameter TIME_W   = `BCP_TIME_W,
+    parameter SINGLE_W = `BCP_SINGLE_W
+) (
+    input                      clk,
+    input                      rst_n,
+    input                      s_left_valid,
+    input  [SINGLE_W-1:0] s_left_single,
+    output                     s_left_ready,
+    input  [  TIME_W-1:0] s_left_bound,
+    input                      s_left_bound_valid,
+    input                      s_left_closed,
+    input                      s_right_valid,
+    input  [SINGLE_W-1:0] s_right_single,
+    output                     s_right_ready,
+    input  [  TIME_W-1:0] s_right_bound,
+    input                      s_right_bound_valid,
+    input                      s_right_closed,
+    output                     m_valid,
+    output [SINGLE_W-1:0] m_single,
+    input                      m_ready,
+    output [  TIME_W-1:0] m_bound,
+    output                     m_bound_valid,
+    output                     m_closed
+);
+
+  // The time is the top field of a single (BCP_SINGLE_TIME). The formal
+  // proof shrinks both widths.
+  localparam TIME_LOW = SINGLE_W - TIME_W;
+
+  reg                 m_valid_reg;
+  reg                 m_valid_next;
+  reg  [SINGLE_W-1:0] m_single_reg;
+  reg  [SINGLE_W-1:0] m_single_next;
+  reg  [  TIME_W-1:0] m_bound_reg;
+  reg  [  TIME_W-1:0] m_bound_next;
+  reg                 m_bound_valid_reg;
+  reg                 m_bound_valid_next;
+  reg                 m_closed_reg;
+  reg                 m_closed_next;
+
+  wire [  TIME_W-1:0] left_effective;
+  wire [  TIME_W-1:0] right_effective;
+  wire                left_present;
+  wire                right_present;
+  wire [  TIME_W-1:0] distance;
+  wire                left_first;
+  wire                right_first;
+  wire                left_go;
+  wire                right_go;
+  wire                load_enable;
+  wire                hold;
+
+  // effective bounds
+  assign left_effective  = s_left_valid ? s_left_single[TIME_LOW+:TIME_W] : s_left_bound;
+  assign right_effective = s_right_valid ? s_right_single[TIME_LOW+:TIME_W] : s_right_bound;
+  assign left_present    = s_left_valid | s_left_bound_valid;
+  assign right_present   = s_right_valid | s_right_bound_valid;
+
+  // One subtraction serves both orders. The left side wins ties, and the
+  // right side needs the left strictly later, i.e. a distance in
+  // (2^31, 2^32).
+  assign distance        = right_effective - left_effective;
+  assign left_first      = ~distance[TIME_W-1];
+  assign right_first     = distance[TIME_W-1] & (|distance[TIME_W-2:0]);
+
+  // release
+  assign left_go         = s_left_valid & (s_right_closed | (right_present & left_first));
+  assign right_go        = s_right_valid & (s_left_closed | (left_present & right_first));
+
+  // Keep the ready path to one gate per level, because m_ready can come
+  // straight from the parent.
+  assign load_enable     = ~m_valid_reg | m_ready;
+  assign s_left_ready    = load_enable & left_go;
+  assign s_right_ready   = load_enable & right_go;
+  assign hold            = m_valid_reg & ~m_ready;
+
+  // output register
+  always @* begin
+    m_valid_next  = m_valid_reg;
+    m_single_next = m_single_reg;
+
+    if (load_enable) begin
+      m_valid_next = left_go | right_go;
+      if (left_go) m_single_next = s_left_single;
+      else if (right_go) m_single_next = s_right_single;
+    end
+  end
+
+  // A held single is never later than the effective bounds of the sides, so
+  // it sets the bound on its own. Both sides closed and nothing held keeps
+  // the last bound, which the parent ignores anyway.
+  always @* begin
+    m_bound_next       = m_bound_reg;
+    m_bound_valid_next = m_bound_valid_reg;
+
+    if (hold) begin
+      m_bound_next       = m_single_reg[TIME_LOW+:TIME_W];
+      m_bound_valid_next = 1'b1;
+    end else if ((~s_left_closed & ~left_present) | (~s_right_closed & ~right_present)) begin
+      m_bound_valid_next = 1'b0;
+    end else if (~s_left_closed & ~s_right_closed) begin
+      m_bound_next       = left_first ? left_effective : right_effective;
+      m_bound_valid_next = 1'b1;
+    end else if (~s_left_closed) begin
+      m_bound_next       = left_effective;
+      m_bound_valid_next = 1'b1;
+    end else if (~s_right_closed) begin
+      m_bound_next       = right_effective;
+      m_bound_valid_next = 1'b1;
+    end
+  end
+
+  always @* begin
+    m_closed_next = s_left_closed & s_right_closed & ~m_valid_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_valid_reg       <= 1'b0;
+      m_bound_valid_reg <= 1'b0;
+      m_closed_reg      <= 1'b0;
+    end else begin
+      m_valid_reg       <= m_valid_next;
+      m_bound_valid_reg <= m_bound_valid_next;
+      m_closed_reg      <= m_closed_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_single_reg <= m_single_next;
+    m_bound_reg  <= m_bound_next;
+  end
+
+  assign m_valid       = m_valid_reg;
+  assign m_single      = m_single_reg;
+  assign m_bound       = m_bound_reg;
+  assign m_bound_valid = m_bound_valid_reg;
+  assign m_closed      = m_closed_reg;
+
+endmodule

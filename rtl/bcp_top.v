@@ -1,0 +1,482 @@
+`include "bcp_defs.vh"
+`include "bcp_regmap.vh"
+
+module bcp_top (
+    input                                 clk,
+    input                                 rst_n,
+    input  [`BCP_NUM_MOD*`BCP_DATA_W-1:0] s_axis_tdata,
+    input  [          `BCP_NUM_MOD*8-1:0] s_axis_tuser,
+    input  [            `BCP_NUM_MOD-1:0] s_axis_tvalid,
+    output [            `BCP_NUM_MOD-1:0] s_axis_tready,
+    output [               `BCP_ID_W-1:0] m_axi_awid,
+    output [             `BCP_ADDR_W-1:0] m_axi_awaddr,
+    output [                         7:0] m_axi_awlen,
+    output [                         2:0] m_axi_awsize,
+    output [                         1:0] m_axi_awburst,
+    output                                m_axi_awvalid,
+    input                                 m_axi_awready,
+    output [             `BCP_DATA_W-1:0] m_axi_wdata,
+    output [                         7:0] m_axi_wstrb,
+    output                                m_axi_wlast,
+    output                                m_axi_wvalid,
+    input                                 m_axi_wready,
+    input  [               `BCP_ID_W-1:0] m_axi_bid,
+    input  [                         1:0] m_axi_bresp,
+    input                                 m_axi_bvalid,
+    output                                m_axi_bready,
+    output [               `BCP_ID_W-1:0] m_axi_arid,
+    output [             `BCP_ADDR_W-1:0] m_axi_araddr,
+    output [                         7:0] m_axi_arlen,
+    output [                         2:0] m_axi_arsize,
+    output [                         1:0] m_axi_arburst,
+    output                                m_axi_arvalid,
+    input                                 m_axi_arready,
+    input  [               `BCP_ID_W-1:0] m_axi_rid,
+    input  [             `BCP_DATA_W-1:0] m_axi_rdata,
+    input  [                         1:0] m_axi_rresp,
+    input                                 m_axi_rlast,
+    input                                 m_axi_rvalid,
+    output                                m_axi_rready,
+    input                                 s_apb_psel,
+    input                                 s_apb_penable,
+    input                                 s_apb_pwrite,
+    input  [         `BCP_APB_ADDR_W-1:0] s_apb_paddr,
+    input  [                        31:0] s_apb_pwdata,
+    output [                        31:0] s_apb_prdata,
+    output                                s_apb_pready,
+    output                                s_apb_pslverr,
+    input  [                         3:0] gate_in,
+    output                                irq
+);
+
+  localparam LANES = `BCP_NUM_MOD;
+  localparam TDATA_W = `BCP_DATA_W;
+  localparam TUSER_W = `BCP_LINK_W - `BCP_DATA_W;
+  localparam SINGLE_W = `BCP_SINGLE_W;
+  localparam TIME_W = `BCP_TIME_W;
+  localparam COARSE_W = `BCP_COARSE_W;
+  localparam ADDR_W = `BCP_ADDR_W;
+  localparam DATA_W = `BCP_DATA_W;
+  localparam STATE_W = `BCP_RUN_STATE_W;
+
+  // run control and configuration
+  wire    [         STATE_W-1:0] run_state;
+  wire                           us_tick;
+  wire                           list_en;
+  wire    [           LANES-1:0] module_en;
+  wire    [  `BCP_TIMEOUT_W-1:0] link_timeout;
+  wire    [      `BCP_WIN_W-1:0] coinc_win;
+  wire    [`BCP_DELAY_OFS_W-1:0] delay_ofs;
+  wire    [   `BCP_POLICY_W-1:0] policy;
+  wire    [      `BCP_SEP_W-1:0] min_mod_sep;
+  wire    [          ADDR_W-1:0] list_base;
+  wire    [          ADDR_W-1:0] list_size;
+  wire    [          ADDR_W-1:0] list_tail;
+  wire                           apb_ready;
+  wire                           apb_error;
+
+  // Fields for the calibration, LOR and histogram units, and the histogram
+  // side of the AXI unit, stay open until those units are inserted.
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* maybe_unused *)
+  wire                           hist_en;
+  (* maybe_unused *)
+  wire                           delay_mode;
+  (* maybe_unused *)
+  wire    [   `BCP_ENERGY_W-1:0] e_lo;
+  (* maybe_unused *)
+  wire    [   `BCP_ENERGY_W-1:0] e_hi;
+  (* maybe_unused *)
+  wire    [          ADDR_W-1:0] hist_base;
+  (* maybe_unused *)
+  wire    [   `BCP_RADIAL_W-1:0] radial_bins;
+  (* maybe_unused *)
+  wire    [ `BCP_TOF_BINS_W-1:0] tof_bins;
+  (* maybe_unused *)
+  wire    [`BCP_TOF_BIN_W_W-1:0] tof_bin_w;
+  (* maybe_unused *)
+  wire    [   `BCP_PLANES_W-1:0] num_planes;
+  (* maybe_unused *)
+  wire    [          ADDR_W-1:0] list_irq_level;
+  (* maybe_unused *)
+  wire                           hist_awready;
+  (* maybe_unused *)
+  wire                           hist_wready;
+  (* maybe_unused *)
+  wire                           hist_bvalid;
+  (* maybe_unused *)
+  wire    [                 1:0] hist_bresp;
+  (* maybe_unused *)
+  wire                           hist_arready;
+  (* maybe_unused *)
+  wire                           hist_rvalid;
+  (* maybe_unused *)
+  wire    [          DATA_W-1:0] hist_rdata;
+  (* maybe_unused *)
+  wire    [                 1:0] hist_rresp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // lanes
+  wire    [           LANES-1:0] lane_tready;
+  wire    [           LANES-1:0] lane_valid;
+  wire    [  LANES*SINGLE_W-1:0] lane_single;
+  wire    [           LANES-1:0] lane_ready;
+  wire    [    LANES*TIME_W-1:0] lane_bound;
+  wire    [           LANES-1:0] lane_bound_valid;
+  wire    [           LANES-1:0] lane_closed;
+  wire    [           LANES-1:0] lane_seed_valid;
+  wire    [  LANES*COARSE_W-1:0] lane_seed_coarse;
+  wire    [           LANES-1:0] single_in;
+  wire    [           LANES-1:0] drop;
+  wire    [           LANES-1:0] overflow;
+  wire    [           LANES-1:0] timeout;
+  wire    [           LANES-1:0] link_error;
+
+  // merged stream
+  wire                           root_valid;
+  wire    [        SINGLE_W-1:0] root_single;
+  wire                           root_ready;
+  wire    [          TIME_W-1:0] root_bound;
+  wire                           root_bound_valid;
+  wire                           root_closed;
+  wire                           accepted;
+
+  // seed
+  reg                            seed_found;
+  reg     [        COARSE_W-1:0] seed_pick;
+  reg                            seeded_reg;
+  reg                            seeded_next;
+  reg                            seed_valid_reg;
+  reg                            seed_valid_next;
+  reg     [        COARSE_W-1:0] seed_coarse_reg;
+  integer                        lane;
+
+  // coincidence
+  wire                           token_valid;
+  wire    [     `BCP_WORD_W-1:0] token;
+  wire                           prompt_pair;
+  wire                           delayed_pair;
+  wire                           prompt_multiple;
+  wire                           delayed_multiple;
+  wire                           prompt_truncated;
+  wire                           delayed_truncated;
+  wire                           delay_overflow;
+  wire                           coinc_idle;
+
+  // list writer
+  wire                           list_flush;
+  wire    [          ADDR_W-1:0] list_head;
+  wire                           list_lost;
+  wire                           list_idle;
+  wire                           list_awvalid;
+  wire                           list_awready;
+  wire    [          ADDR_W-1:0] list_awaddr;
+  wire    [                 7:0] list_awlen;
+  wire                           list_wvalid;
+  wire                           list_wready;
+  wire    [          DATA_W-1:0] list_wdata;
+  wire                           list_wlast;
+  wire                           list_bvalid;
+  wire                           list_bready;
+  wire    [                 1:0] list_bresp;
+
+  // axi master before the reset gate
+  wire                           axi_awvalid;
+  wire                           axi_wvalid;
+  wire                           axi_bready;
+  wire                           axi_arvalid;
+  wire                           axi_rready;
+  wire                           bus_error_write;
+  wire                           bus_error_read;
+  wire                           axi_idle;
+
+  // ingress
+  genvar module_index;
+  generate
+    for (module_index = 0; module_index < LANES; module_index = module_index + 1) begin : gen_lane
+      bcp_ingress #(
+          .MODULE_ID(module_index)
+      ) ingress (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .s_axis_tdata (s_axis_tdata[TDATA_W*module_index+:TDATA_W]),
+          .s_axis_tuser (s_axis_tuser[TUSER_W*module_index+:TUSER_W]),
+          .s_axis_tvalid(s_axis_tvalid[module_index]),
+          .s_axis_tready(lane_tready[module_index]),
+          .run_state    (run_state),
+          .module_en    (module_en[module_index]),
+          .link_timeout (link_timeout),
+          .us_tick      (us_tick),
+          .m_valid      (lane_valid[module_index]),
+          .m_single     (lane_single[SINGLE_W*module_index+:SINGLE_W]),
+          .m_ready      (lane_ready[module_index]),
+          .m_bound      (lane_bound[TIME_W*module_index+:TIME_W]),
+          .m_bound_valid(lane_bound_valid[module_index]),
+          .m_closed     (lane_closed[module_index]),
+          .seed_valid   (lane_seed_valid[module_index]),
+          .seed_coarse  (lane_seed_coarse[COARSE_W*module_index+:COARSE_W]),
+          .single_in    (single_in[module_index]),
+          .drop         (drop[module_index]),
+          .overflow     (overflow[module_index]),
+          .timeout      (timeout[module_index]),
+          .link_error   (link_error[module_index])
+      );
+    end
+  endgenerate
+
+  // merge
+  bcp_merge merge (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (lane_valid),
+      .s_single     (lane_single),
+      .s_ready      (lane_ready),
+      .s_bound      (lane_bound),
+      .s_bound_valid(lane_bound_valid),
+      .s_closed     (lane_closed),
+      .m_valid      (root_valid),
+      .m_single     (root_single),
+      .m_ready      (root_ready),
+      .m_bound      (root_bound),
+      .m_bound_valid(root_bound_valid),
+      .m_closed     (root_closed)
+  );
+
+  // every merged single is accepted until the calibration unit is inserted
+  assign accepted = root_valid & root_ready;
+
+  // seed, lowest lane first
+  always @* begin
+    seed_found = 1'b0;
+    seed_pick  = {COARSE_W{1'b0}};
+    for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
+      if (lane_seed_valid[lane]) begin
+        seed_found = 1'b1;
+        seed_pick  = lane_seed_coarse[COARSE_W*lane+:COARSE_W];
+      end
+    end
+  end
+
+  // The seed reaches the coincidence unit a cycle after the lane reports it.
+  // The first bound needs five registered merge levels, so the seed still
+  // arrives first.
+  always @* begin
+    seed_valid_next = seed_found & ~seeded_reg & (run_state != `BCP_STATE_IDLE);
+    seeded_next     = (seeded_reg | seed_found) & (run_state != `BCP_STATE_IDLE);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seeded_reg     <= 1'b0;
+      seed_valid_reg <= 1'b0;
+    end else begin
+      seeded_reg     <= seeded_next;
+      seed_valid_reg <= seed_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seed_valid_next) seed_coarse_reg <= seed_pick;
+  end
+
+  // coincidence
+  bcp_coinc coinc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .run_state        (run_state),
+      .coinc_win        (coinc_win),
+      .delay_ofs        (delay_ofs),
+      .policy           (policy),
+      .min_mod_sep      (min_mod_sep),
+      .s_valid          (root_valid),
+      .s_single         (root_single),
+      .s_ready          (root_ready),
+      .s_bound          (root_bound),
+      .s_bound_valid    (root_bound_valid),
+      .s_closed         (root_closed),
+      .seed_valid       (seed_valid_reg),
+      .seed_coarse      (seed_coarse_reg),
+      .gate_in          (gate_in),
+      .m_valid          (token_valid),
+      .m_token          (token),
+      .m_ready          (1'b1),
+      .prompt_pair      (prompt_pair),
+      .delayed_pair     (delayed_pair),
+      .prompt_multiple  (prompt_multiple),
+      .delayed_multiple (delayed_multiple),
+      .prompt_truncated (prompt_truncated),
+      .delayed_truncated(delayed_truncated),
+      .delay_overflow   (delay_overflow),
+      .idle             (coinc_idle)
+  );
+
+  // list writer
+  assign list_flush = (run_state == `BCP_STATE_DRAINING) & coinc_idle;
+
+  bcp_list list (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run_state    (run_state),
+      .list_en      (list_en),
+      .list_base    (list_base),
+      .list_size    (list_size),
+      .list_tail    (list_tail),
+      .s_valid      (token_valid),
+      .s_word       (token),
+      .flush        (list_flush),
+      .list_head    (list_head),
+      .lost         (list_lost),
+      .idle         (list_idle),
+      .m_axi_awvalid(list_awvalid),
+      .m_axi_awready(list_awready),
+      .m_axi_awaddr (list_awaddr),
+      .m_axi_awlen  (list_awlen),
+      .m_axi_wvalid (list_wvalid),
+      .m_axi_wready (list_wready),
+      .m_axi_wdata  (list_wdata),
+      .m_axi_wlast  (list_wlast),
+      .m_axi_bvalid (list_bvalid),
+      .m_axi_bready (list_bready),
+      .m_axi_bresp  (list_bresp)
+  );
+
+  // axi master, histogram side idle
+  bcp_axi axi (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_list_awvalid (list_awvalid),
+      .s_list_awready (list_awready),
+      .s_list_awaddr  (list_awaddr),
+      .s_list_awlen   (list_awlen),
+      .s_list_wvalid  (list_wvalid),
+      .s_list_wready  (list_wready),
+      .s_list_wdata   (list_wdata),
+      .s_list_wlast   (list_wlast),
+      .s_list_bvalid  (list_bvalid),
+      .s_list_bready  (list_bready),
+      .s_list_bresp   (list_bresp),
+      .s_hist_awvalid (1'b0),
+      .s_hist_awready (hist_awready),
+      .s_hist_awaddr  ({ADDR_W{1'b0}}),
+      .s_hist_wvalid  (1'b0),
+      .s_hist_wready  (hist_wready),
+      .s_hist_wdata   ({DATA_W{1'b0}}),
+      .s_hist_bvalid  (hist_bvalid),
+      .s_hist_bready  (1'b1),
+      .s_hist_bresp   (hist_bresp),
+      .s_hist_arvalid (1'b0),
+      .s_hist_arready (hist_arready),
+      .s_hist_araddr  ({ADDR_W{1'b0}}),
+      .s_hist_rvalid  (hist_rvalid),
+      .s_hist_rready  (1'b1),
+      .s_hist_rdata   (hist_rdata),
+      .s_hist_rresp   (hist_rresp),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awvalid  (axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (axi_bready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arvalid  (axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (axi_rready),
+      .bus_error_write(bus_error_write),
+      .bus_error_read (bus_error_read),
+      .idle           (axi_idle)
+  );
+
+  // registers
+  bcp_regs regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pready     (apb_ready),
+      .s_apb_pslverr    (apb_error),
+      .run_state        (run_state),
+      .us_tick          (us_tick),
+      .list_en          (list_en),
+      .hist_en          (hist_en),
+      .delay_mode       (delay_mode),
+      .module_en        (module_en),
+      .link_timeout     (link_timeout),
+      .coinc_win        (coinc_win),
+      .delay_ofs        (delay_ofs),
+      .policy           (policy),
+      .min_mod_sep      (min_mod_sep),
+      .e_lo             (e_lo),
+      .e_hi             (e_hi),
+      .hist_base        (hist_base),
+      .radial_bins      (radial_bins),
+      .tof_bins         (tof_bins),
+      .tof_bin_w        (tof_bin_w),
+      .num_planes       (num_planes),
+      .list_base        (list_base),
+      .list_size        (list_size),
+      .list_tail        (list_tail),
+      .list_irq_level   (list_irq_level),
+      .list_head        (list_head),
+      .single_in        (single_in),
+      .drop             (drop),
+      .overflow         (overflow),
+      .timeout          (timeout),
+      .link_error       (link_error),
+      .accepted         (accepted),
+      .rejected         (1'b0),
+      .resort_drop      (1'b0),
+      .prompt_pair      (prompt_pair),
+      .delayed_pair     (delayed_pair),
+      .prompt_multiple  (prompt_multiple),
+      .delayed_multiple (delayed_multiple),
+      .prompt_truncated (prompt_truncated),
+      .delayed_truncated(delayed_truncated),
+      .delay_overflow   (delay_overflow),
+      .out_of_range     (1'b0),
+      .saturated        (8'd0),
+      .list_lost        (list_lost),
+      .bus_error_write  (bus_error_write),
+      .bus_error_read   (bus_error_read),
+      .merge_closed     (root_closed),
+      .coinc_idle       (coinc_idle),
+      .list_idle        (list_idle),
+      .hist_idle        (1'b1),
+      .axi_idle         (axi_idle),
+      .irq              (irq)
+  );
+
+  // No port completes a transfer in reset. PSLVERR is gated the same way, so
+  // it is never seen without PREADY.
+  assign s_axis_tready = lane_tready & {LANES{rst_n}};
+  assign m_axi_awvalid = axi_awvalid & rst_n;
+  assign m_axi_wvalid  = axi_wvalid & rst_n;
+  assign m_axi_arvalid = axi_arvalid & rst_n;
+  assign m_axi_bready  = axi_bready & rst_n;
+  assign m_axi_rready  = axi_rready & rst_n;
+  assign s_apb_pready  = apb_ready & rst_n;
+  assign s_apb_pslverr = apb_error & rst_n;
+
+endmodule
