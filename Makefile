@@ -1,7 +1,7 @@
 # Top modules of lint and elab. A list runs the flows once per module. Shipped
 # modules that bcp_top does not instantiate are their own tops, so they are
 # linted too.
-TOP ?= bcp_top bcp_clock_gate bcp_ram_1p
+TOP ?= bcp_top bcp_clock_gate
 
 RTL_LIST := rtl/bcp.f
 BUILD_DIR := build

@@ -364,8 +364,8 @@ or no head and a bound at or after h, or is closed. It releases its right head
 h when the left side has a head after h, or no head and a bound after h, or is
 closed. The left subtree holds the lower lane numbers, so the merged stream is
 ordered by time, then module number, then arrival order on the link. A node's
-output bound is the earlier of the effective bounds of its sides that are not
-closed. A side that is not closed and has no bound leaves the node without a
+output bound is the earlier of the single held in its output register and the
+effective bounds of its sides that are not closed. A side that is not closed and has no bound leaves the node without a
 bound. A node is closed when both sides are closed and its output register is
 empty. The merge waits until every open lane has a bound.
 
@@ -471,11 +471,15 @@ Gate words. Each ``gate_in`` input passes a two-flop synchronizer. Every edge
 of a synchronized input becomes a gate word with the input number, the new level
 and the 40-bit coarse stream time of the cycle in which the edge was seen. The
 coarse stream time is the coarse part of the stream bound, unwrapped to 40 bits
-from T0. A gate word is written ahead of the next pair or mark that leaves the
-unit. Per input, gate words keep edge order. An edge seen before the stream has
-a bound is held, one per input, until it has one. A pulse shorter than two
-cycles may be missed, and an edge that comes while the previous edge of that
-input is still held is merged into it (the held word takes the new level).
+from T0. It trails the detectors' clock by the link, sorter and merge latency,
+normally less than 64 coarse ticks, and never leads it. A gate word is written
+ahead of the next pair or mark that leaves the unit, so it stands among the
+words decided around its time, and the testbench checks its position no
+closer than that. Per input, gate words keep edge order. An edge seen before
+the stream has a bound is held, one per input, and stamped with the first bound.
+A pulse shorter than two cycles may be missed, and an edge that comes while the
+previous edge of that input is still held is merged into it (the held word
+takes the new level).
 
 Counters. PROMPTS and DELAYS count pairs emitted. PROMPT_MULTIPLES and
 DELAYED_MULTIPLES count windows that are multiples, truncated ones included.
@@ -635,6 +639,9 @@ b = number of edges k in 1..TOF_BINS-1 with edge k <= dt_s. For example, with
 TOF_BINS = 8 and TOF_BIN_W = 100, dt_s = -400 falls in bin 0, -1 in bin 3, 0 in
 bin 4, 399 in bin 7, and 400 is outside the span.
 
+A pair of two crystals in one transaxial column (a = b) has u = 384 and is
+never inside the radial range. The word address wraps modulo 2^32.
+
 Planes. A PLANE_LUT entry has a valid bit and an 8-bit plane. A pair whose
 entry is not valid or whose plane is not below NUM_PLANES is excluded.
 
@@ -673,8 +680,11 @@ at most 4 list bursts and 8 histogram writes in flight.
 Registers
 ---------
 
-Registers are 32 bits wide. Reserved bits read as zero and are ignored on
-write. An access to an unmapped address, a write to a read-only register, a
+Registers are 32 bits wide. In registers made of bit fields (RUN, CONFIG,
+IRQ_STATUS, IRQ_EN, MODULE_EN) reserved bits read as zero and are ignored on
+write. A register that holds one value is range-checked on the whole word. A
+LIST_BASE or LIST_SIZE write that would put the ring end beyond 2^32 gets
+PSLVERR. An access to an unmapped address, a write to a read-only register, a
 write of an out-of-range value and a write of an idle-only register while the
 block is running or draining get PSLVERR and have no effect.
 
@@ -695,7 +705,7 @@ block is running or draining get PSLVERR and have no effect.
      - RUN
      - RW
      - 0
-     - bit 0 RUN
+     - bit 0 RUN, reads 1 only while RUNNING
    * - 0x008
      - CONFIG
      - RW idle
@@ -810,7 +820,7 @@ block is running or draining get PSLVERR and have no effect.
      - LIST_SIZE
      - RW idle
      - 4096
-     - bytes, multiple of 128, at least 256, LIST_BASE + LIST_SIZE <= 2^32
+     - bytes, multiple of 128, at least 256, above LIST_TAIL
    * - 0x068
      - LIST_TAIL
      - RW
@@ -961,7 +971,7 @@ Concurrent requests
      - undefined; software keeps the regions apart
    * - A histogram read of a word whose write awaits its B response
      - never issued; the increment waits for the B response
-   * - An APB access and a counter event in one cycle
+   * - An APB read and a counter event in its setup or access cycle
      - the read returns the value before the event
    * - RUN = 0 written while a link word waits with ``s_axis_tready`` low
      - the word is taken at the next edge and discarded uncounted

@@ -23,6 +23,7 @@ TB_VERILATOR = verilator --binary --timing --assert -j 0 --quiet-stats \
 tb build-top: $(TB_DIR)/Vbcp_tb_top
 
 $(TB_DIR)/Vbcp_tb_top: $(TB_DEPS)
+	@mkdir -p $(TB_DIR)
 	$(TB_VERILATOR) -f $(TB_RTL_LIST) $(TB_SOURCES)
 
 tb-run: $(TB_DIR)/Vbcp_tb_top

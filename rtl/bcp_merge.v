@@ -52,9 +52,9 @@ module bcp_merge (
   genvar node;
   generate
     for (node = 0; node < NODES; node = node + 1) begin : gen_node
-      // The third level leaves lanes 16 to 23 over (stream 44), and the last
-      // node pairs them with lanes 0 to 15 (stream 45). Those go on the left
-      // to keep the lower lanes first.
+      // The third level passes lanes 16 to 23 (stream 44) up to the last
+      // node, which takes lanes 0 to 15 (stream 45) on its left to keep the
+      // lower lanes first.
       localparam LEFT = (node == NODES - 1) ? 2 * node + 1 : 2 * node;
       localparam RIGHT = (node == NODES - 1) ? 2 * node : 2 * node + 1;
       localparam OUTPUT = LANES + node;

@@ -4,26 +4,26 @@ module bcp_merge_node #(
     parameter TIME_W   = `BCP_TIME_W,
     parameter SINGLE_W = `BCP_SINGLE_W
 ) (
-    input                      clk,
-    input                      rst_n,
-    input                      s_left_valid,
+    input                 clk,
+    input                 rst_n,
+    input                 s_left_valid,
     input  [SINGLE_W-1:0] s_left_single,
-    output                     s_left_ready,
+    output                s_left_ready,
     input  [  TIME_W-1:0] s_left_bound,
-    input                      s_left_bound_valid,
-    input                      s_left_closed,
-    input                      s_right_valid,
+    input                 s_left_bound_valid,
+    input                 s_left_closed,
+    input                 s_right_valid,
     input  [SINGLE_W-1:0] s_right_single,
-    output                     s_right_ready,
+    output                s_right_ready,
     input  [  TIME_W-1:0] s_right_bound,
-    input                      s_right_bound_valid,
-    input                      s_right_closed,
-    output                     m_valid,
+    input                 s_right_bound_valid,
+    input                 s_right_closed,
+    output                m_valid,
     output [SINGLE_W-1:0] m_single,
-    input                      m_ready,
+    input                 m_ready,
     output [  TIME_W-1:0] m_bound,
-    output                     m_bound_valid,
-    output                     m_closed
+    output                m_bound_valid,
+    output                m_closed
 );
 
   // The time is the top field of a single (BCP_SINGLE_TIME). The formal
@@ -60,8 +60,8 @@ module bcp_merge_node #(
   assign right_present   = s_right_valid | s_right_bound_valid;
 
   // One subtraction serves both orders. The left side wins ties, and the
-  // right side needs the left strictly later, i.e. a distance in
-  // (2^31, 2^32).
+  // right side needs the left strictly later, which is a distance in the
+  // upper half other than its first value.
   assign distance        = right_effective - left_effective;
   assign left_first      = ~distance[TIME_W-1];
   assign right_first     = distance[TIME_W-1] & (|distance[TIME_W-2:0]);

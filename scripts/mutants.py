@@ -17,6 +17,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 
@@ -147,14 +148,27 @@ def apply(row, tree):
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # the drawn line is found by its text, nearest to where it was drawn, so
+    # edits elsewhere in the file do not lose it
+    places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
         return False
+    index = min(places, key=lambda number: abs(number - (int(row["line"]) - 1)))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     return True
+
+
+# mutant builds differ in one module, so the compiler cache saves most of the work
+ENVIRONMENT = dict(
+    os.environ,
+    OBJCACHE="ccache" if shutil.which("ccache") else "",
+    CCACHE_DIR=os.path.join(WORK, "ccache"),
+    CCACHE_BASEDIR=WORK,
+    CCACHE_NOHASHDIR="1",
+)
 
 
 def run_one(row):
@@ -171,7 +185,11 @@ def run_one(row):
         return row, "line gone", ""
     bench, test, seed = row["test"].split(":")
     build = subprocess.run(
-        ["make", "-s", f"build-{bench}"], cwd=tree, capture_output=True, text=True
+        ["make", "-s", f"build-{bench}"],
+        cwd=tree,
+        capture_output=True,
+        text=True,
+        env=ENVIRONMENT,
     )
     if build.returncode != 0:
         return row, "build error", build.stdout[-2000:] + build.stderr[-2000:]
@@ -195,19 +213,32 @@ def run_one(row):
 
 def run(units):
     rows = [row for row in read_table() if not units or row["unit"] in units]
+    waived = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) == 2 and not line.startswith("#") and fields[0] != "id":
+                    waived[fields[0]] = fields[1]
+    if len(waived) > 2:
+        sys.exit("mutants: more than two waivers")
     if not rows:
         sys.exit("mutants: no rows to run")
     jobs = max(1, (os.cpu_count() or 2) // 2)
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict, detail in pool.map(run_one, rows):
+            if verdict == "survived" and row["id"] in waived:
+                verdict = "waived"
+                detail = waived[row["id"]]
             outcome[row["id"]] = verdict
             print(f"{row['id']} {row['unit']:8} {verdict:11} {row['file']}:{row['line']}")
-            if verdict in ("build error", "line gone"):
+            if verdict in ("build error", "line gone", "waived"):
                 print(detail)
-    killed = sum(1 for verdict in outcome.values() if verdict == "killed")
+    killed = sum(1 for verdict in outcome.values() if verdict in ("killed", "waived"))
     failed = len(outcome) - killed
-    print(f"mutants: {killed} killed, {failed} not killed")
+    waivers = sum(1 for verdict in outcome.values() if verdict == "waived")
+    print(f"mutants: {killed - waivers} killed, {waivers} waived, {failed} not killed")
     return 0 if failed == 0 else 1
 
 

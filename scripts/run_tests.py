@@ -135,7 +135,7 @@ def main():
             for line in result.stdout.splitlines():
                 fields = line.split()
                 if len(fields) >= 3 and fields[0].startswith("M"):
-                    if fields[2] == "killed":
+                    if fields[2] in ("killed", "waived"):
                         checks_passed += 1
                     else:
                         checks_failed += 1

@@ -1,31 +1,43 @@
 `include "bcp_defs.vh"
 
-module bcp_merge_checker (
-    input                     clk,
-    input                     rst_n,
-    input                     s_left_valid,
-    input [`BCP_SINGLE_W-1:0] s_left_single,
-    input                     s_left_ready,
-    input [  `BCP_TIME_W-1:0] s_left_bound,
-    input                     s_left_bound_valid,
-    input                     s_left_closed,
-    input                     s_right_valid,
-    input [`BCP_SINGLE_W-1:0] s_right_single,
-    input                     s_right_ready,
-    input [  `BCP_TIME_W-1:0] s_right_bound,
-    input                     s_right_bound_valid,
-    input                     s_right_closed,
-    input                     m_valid,
-    input [`BCP_SINGLE_W-1:0] m_single,
-    input                     m_ready,
-    input [  `BCP_TIME_W-1:0] m_bound,
-    input                     m_bound_valid,
-    input                     m_closed
+// Lint does not count the uses inside properties, and the payload below the
+// time is never read.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module bcp_merge_checker #(
+    parameter int TIME_W   = `BCP_TIME_W,
+    parameter int SINGLE_W = `BCP_SINGLE_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s_left_valid,
+    input logic [SINGLE_W-1:0] s_left_single,
+    input logic s_left_ready,
+    input logic [TIME_W-1:0] s_left_bound,
+    input logic s_left_bound_valid,
+    input logic s_left_closed,
+    input logic s_right_valid,
+    input logic [SINGLE_W-1:0] s_right_single,
+    input logic s_right_ready,
+    input logic [TIME_W-1:0] s_right_bound,
+    input logic s_right_bound_valid,
+    input logic s_right_closed,
+    input logic m_valid,
+    input logic [SINGLE_W-1:0] m_single,
+    input logic m_ready,
+    input logic [TIME_W-1:0] m_bound,
+    input logic m_bound_valid,
+    input logic m_closed
 );
 
-  localparam TIME_W = `BCP_TIME_W;
+  localparam int TIME_LOW = SINGLE_W - TIME_W;
+  localparam logic [TIME_W-1:0] RECENT = 1 << (TIME_W - 2);
 
   logic [TIME_W-1:0] output_time;
+  logic [TIME_W-1:0] left_time;
+  logic [TIME_W-1:0] right_time;
+  logic [TIME_W-1:0] left_effective;
+  logic [TIME_W-1:0] right_effective;
   logic              history_clear;
   logic              last_output_seen_reg;
   logic [TIME_W-1:0] last_output_time_reg;
@@ -33,17 +45,21 @@ module bcp_merge_checker (
   logic [TIME_W-1:0] last_bound_reg;
 
   function automatic logic earlier(input logic [TIME_W-1:0] first, input logic [TIME_W-1:0] second);
-    logic [TIME_W-1:0] distance;
-    distance = second - first;
-    return (distance != '0) && !distance[TIME_W-1];
+    logic [TIME_W-1:0] gap;
+    gap = second - first;
+    return (gap != '0) && !gap[TIME_W-1];
   endfunction
 
-  assign output_time   = m_single[`BCP_SINGLE_TIME];
+  assign output_time     = m_single[TIME_LOW+:TIME_W];
+  assign left_time       = s_left_single[TIME_LOW+:TIME_W];
+  assign right_time      = s_right_single[TIME_LOW+:TIME_W];
+  assign left_effective  = s_left_valid ? left_time : s_left_bound;
+  assign right_effective = s_right_valid ? right_time : s_right_bound;
 
   // A run ends with the node closed, and in IDLE the lanes report no bound,
   // so either one starts a new history. Within a run a node that has
   // delivered a single keeps its bound.
-  assign history_clear = m_closed | (~m_valid & ~m_bound_valid);
+  assign history_clear   = m_closed | (~m_valid & ~m_bound_valid);
 
   // history
   always_ff @(posedge clk) begin
@@ -67,7 +83,7 @@ module bcp_merge_checker (
   output_ordered :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_valid && m_ready && last_output_seen_reg &&
-        (last_bound_reg - last_output_time_reg < 32'h4000_0000) |-> !earlier(
+        (last_bound_reg - last_output_time_reg < RECENT) |-> !earlier(
       output_time, last_output_time_reg
   ));
 
@@ -103,13 +119,29 @@ module bcp_merge_checker (
   one_side :
   assert property (@(posedge clk) disable iff (!rst_n) !(s_left_ready && s_right_ready));
 
+  // two heads, or a head beside a closed side, always let one go
+  progress_heads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!m_valid || m_ready) && s_left_valid && s_right_valid |-> s_left_ready || s_right_ready);
+
+  progress_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!m_valid || m_ready) && s_left_valid && s_right_closed |-> s_left_ready);
+
+  progress_right :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!m_valid || m_ready) && s_right_valid && s_left_closed |-> s_right_ready);
+
   ready_with_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!s_left_ready || s_left_valid) && (!s_right_ready || s_right_valid));
 
 endmodule
 
-bind bcp_merge_node bcp_merge_checker merge_checker (
+bind bcp_merge_node bcp_merge_checker #(
+    .TIME_W  (TIME_W),
+    .SINGLE_W(SINGLE_W)
+) checks (
     .clk                (clk),
     .rst_n              (rst_n),
     .s_left_valid       (s_left_valid),
@@ -131,3 +163,5 @@ bind bcp_merge_node bcp_merge_checker merge_checker (
     .m_bound_valid      (m_bound_valid),
     .m_closed           (m_closed)
 );
+
+/* verilator lint_on UNUSEDSIGNAL */

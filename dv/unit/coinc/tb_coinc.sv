@@ -652,6 +652,7 @@ module tb_coinc;
             $fatal(
                 1, "%s: gate word %s for a level %0d edge", name, describe(word), gate_edge.level
             );
+          if (word[60:43] != '0) $fatal(1, "%s: gate word %h has unused bits set", name, word);
           earliest = bound_history[gate_edge.cycle>3?gate_edge.cycle-3 : 0] >>> 10;
           latest = bound_history[gate_edge.cycle + 5 < bound_history.size() ?
                                  gate_edge.cycle + 5 : bound_history.size() - 1] >>> 10;
