@@ -316,7 +316,10 @@ its time minus DISORDER and is stored. For every later word:
      - any, on an enabled lane
      - discarded, link error status bit set
 
-A word is kept when it is stored or raises B. Every single of a run is counted
+A word is kept when it is stored or raises B, so a heartbeat at exactly B is
+not kept. A link error word never seeds a lane. A far word that waited with
+``s_axis_tready`` low is checked against B as it stands when the word is taken,
+so its outcome can depend on timing. Every single of a run is counted
 once in SINGLES_IN, including dropped ones.
 
 The sorter holds 8 entries in time order, equal times in arrival order. Its
@@ -340,7 +343,8 @@ while a word waits with ``s_axis_tready`` low. When it reaches LINK_TIMEOUT
 (between LINK_TIMEOUT - 1 and LINK_TIMEOUT microseconds after the last kept
 word), the lane times out: its link timeout status bit and interrupt source are
 set, and it is closed for the rest of the run. Later singles on a timed-out lane
-are counted in SINGLES_IN and as dropped. LINK_TIMEOUT = 0 disables the timer.
+are counted in SINGLES_IN and as dropped, and set its drop status bit, and its
+link error words still set its link error status bit. LINK_TIMEOUT = 0 disables the timer.
 A lane whose MODULE_EN bit is clear is closed from the start of the run, and its
 words are discarded without being counted.
 
@@ -386,7 +390,8 @@ re-sort follows with bound (merge bound - 512 LSB). The merge bound travels
 through the lookup and multiply stages in step with the data. If the re-sort is
 full and its earliest entry is not yet at or below its bound, that entry is
 forced out, and a later single that would go before it is dropped and counted
-as dropped. A single is counted as accepted when it leaves the re-sort.
+as dropped. A single is counted as accepted when it leaves the re-sort. Singles of equal
+calibrated time leave the re-sort in merge order.
 
 Until the calibration unit is built, the merged stream passes to the
 coincidence unit unchanged (unit gain, zero offset, every single accepted at the
@@ -420,8 +425,8 @@ examines the 8 singles that follow o in stream order. The delayed window of
 opener y covers [t_y + D, t_y + D + W] and examines the first 8 singles in
 stream order whose time is at or after t_y + D. An examined single inside the
 window's time range is a follower unless it is a repeat hit. When a ninth
-single (the next one in stream order after the eight examined) also lies inside
-the time range, the window is truncated: it is counted as truncated, it is a
+single (the next one in stream order after the eight examined, a repeat hit
+included) also lies inside the time range, the window is truncated: it is counted as truncated, it is a
 multiple, and that single and any later ones are ignored by it. A window with
 two or more followers is a multiple.
 
@@ -464,8 +469,8 @@ stream bound is later than its key plus W. After the merged stream has closed,
 no mark beyond the last finite stream bound is emitted. Every mark whose key
 plus W is earlier than the time of the last single of the run is therefore
 emitted. A mark whose key plus W is at or after that time may or may not be
-emitted, depending on the order in which lanes close, and such marks follow the
-last event word.
+emitted, depending on the order in which lanes close. Such marks keep key
+order among the other words, and once one is left out no later one follows.
 
 Gate words. Each ``gate_in`` input passes a two-flop synchronizer. Every edge
 of a synchronized input becomes a gate word with the input number, the new level
@@ -481,7 +486,8 @@ A pulse shorter than two cycles may be missed, and an edge that comes while the
 previous edge of that input is still held is merged into it (the held word
 takes the new level).
 
-Counters. PROMPTS and DELAYS count pairs emitted. PROMPT_MULTIPLES and
+Counters. PROMPTS and DELAYS count pairs emitted by the coincidence unit,
+whether or not the list writer keeps them. PROMPT_MULTIPLES and
 DELAYED_MULTIPLES count windows that are multiples, truncated ones included.
 PROMPT_TRUNCATED and DELAYED_TRUNCATED count truncated windows.
 DELAY_OVERFLOWS counts singles that found the delay buffer full. The delay
@@ -663,7 +669,10 @@ The histogrammer reads a word (ARLEN 0, one ID, so data returns in order),
 applies the increments gathered for it and writes it back (AWLEN 0). Software
 must keep the histogram and the list ring apart; where they overlap the outcome
 is undefined. A read error response drops the increments gathered for that word,
-counts them in SATURATED and skips its write. A write error is counted. The
+counts them in SATURATED and skips its write, so with read errors the final
+bins of the words concerned depend on timing. A write error is counted in
+BUS_ERRORS, and the increments of that write are lost without a count in
+SATURATED. Delays never subtract in SEPARATE mode. The
 histogram must be cleared by software before a run.
 
 AXI usage

@@ -5,13 +5,14 @@ SEED ?= 1
 
 BENCH_BINARY_top = $(BUILD_DIR)/tb/Vbcp_tb_top
 BENCH_BINARY_coinc = $(BUILD_DIR)/unit_coinc/Vtb_coinc
+BENCH_BINARY_hist = $(BUILD_DIR)/unit_hist/Vtb_hist
 BENCH_BINARY_common = $(BUILD_DIR)/common/$(TEST)/Vtb
 
 # every bench starts from random initial state
 RUN_FLAGS = +TEST=$(TEST) +SEED=$(SEED) +name=$(TEST) +seed=$(SEED) \
 	+verilator+seed+$(SEED) +verilator+rand+reset+2
 
-.PHONY: test ci mutants run-one build-common build-coinc
+.PHONY: test ci mutants run-one build-common build-coinc build-hist
 test:
 	@python3 scripts/run_tests.py tests $(if $(TEST),--test $(TEST) --seed $(SEED))
 
@@ -31,3 +32,6 @@ run-one:
 
 build-coinc:
 	@$(MAKE) -s -C dv/unit/coinc build
+
+build-hist:
+	@$(MAKE) -s -C dv/unit/hist build

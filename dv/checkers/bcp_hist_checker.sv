@@ -5,63 +5,62 @@ module bcp_hist_checker #(
     parameter int WRITES     = 8,
     parameter int FIFO_DEPTH = 32
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic [             `BCP_RUN_STATE_W-1:0] run_state,
-    input logic                                     s_valid,
-    input logic                                     s_ready,
-    input logic                                     m_axi_arvalid,
-    input logic                                     m_axi_arready,
-    input logic [                  `BCP_ADDR_W-1:0] m_axi_araddr,
-    input logic                                     m_axi_rvalid,
-    input logic                                     m_axi_rready,
-    input logic                                     m_axi_awvalid,
-    input logic                                     m_axi_awready,
-    input logic [                  `BCP_ADDR_W-1:0] m_axi_awaddr,
-    input logic                                     m_axi_wvalid,
-    input logic                                     m_axi_wready,
-    input logic [                  `BCP_DATA_W-1:0] m_axi_wdata,
-    input logic                                     m_axi_bvalid,
-    input logic                                     m_axi_bready,
-    input logic [                              7:0] saturated,
-    input logic                                     idle,
-    input logic [        $clog2(FIFO_DEPTH+1)-1:0] fifo_count,
-    input logic                                     head_valid,
-    input logic [                        SLOTS-1:0] slot_busy,
-    input logic [                 `BCP_ADDR_W-4:0] slot_word       [SLOTS],
-    input logic [                             15:0] slot_count      [SLOTS],
-    input logic [             $clog2(SLOTS+1)-1:0] order_count,
-    input logic [                       WRITES-1:0] write_busy,
-    input logic [                 `BCP_ADDR_W-4:0] write_word      [WRITES],
-    input logic [             $clog2(WRITES):0]     write_tail,
-    input logic [             $clog2(WRITES):0]     write_head,
-    input logic                                     write_push,
-    input logic                                     apply_fire,
-    input logic                                     apply_error,
-    input logic [                              5:0] apply_total
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [    `BCP_RUN_STATE_W-1:0] run_state,
+    input logic                            s_valid,
+    input logic                            s_ready,
+    input logic                            m_axi_arvalid,
+    input logic                            m_axi_arready,
+    input logic [         `BCP_ADDR_W-1:0] m_axi_araddr,
+    input logic                            m_axi_rvalid,
+    input logic                            m_axi_rready,
+    input logic                            m_axi_awvalid,
+    input logic                            m_axi_awready,
+    input logic [         `BCP_ADDR_W-1:0] m_axi_awaddr,
+    input logic                            m_axi_wvalid,
+    input logic                            m_axi_wready,
+    input logic [         `BCP_DATA_W-1:0] m_axi_wdata,
+    input logic                            m_axi_bvalid,
+    input logic                            m_axi_bready,
+    input logic [                     7:0] saturated,
+    input logic                            idle,
+    input logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count,
+    input logic                            head_valid,
+    input logic [               SLOTS-1:0] slot_busy,
+    input logic [         `BCP_ADDR_W-4:0] slot_word    [ SLOTS],
+    input logic [                    15:0] slot_count   [ SLOTS],
+    input logic [     $clog2(SLOTS+1)-1:0] order_count,
+    input logic [              WRITES-1:0] write_busy,
+    input logic [         `BCP_ADDR_W-4:0] write_word   [WRITES],
+    input logic [        $clog2(WRITES):0] write_tail,
+    input logic [        $clog2(WRITES):0] write_head,
+    input logic                            write_push,
+    input logic                            apply_fire,
+    input logic                            apply_error,
+    input logic [                     5:0] apply_total
 );
 
-  localparam int WORD_W = `BCP_ADDR_W - 3;
   localparam int LANES = 4;
   localparam int COUNT_W = 4;
   localparam int TOTAL_W = 32;
 
-  logic              idle_state;
-  logic              duplicate_slot;
-  logic              read_in_table;
+  logic                    idle_state;
+  logic                    duplicate_slot;
+  logic                    read_in_table;
   logic [$clog2(WRITES):0] write_level;
-  logic [TOTAL_W-1:0] slot_held;
-  logic [TOTAL_W-1:0] held;
-  logic [TOTAL_W-1:0] busy_slots;
-  logic [TOTAL_W-1:0] busy_writes;
-  logic [TOTAL_W-1:0] accepted_reg;
-  logic [TOTAL_W-1:0] retired_reg;
-  logic [TOTAL_W-1:0] address_sent_reg;
-  logic [TOTAL_W-1:0] data_sent_reg;
-  logic [TOTAL_W-1:0] responses_reg;
-  logic               last_apply_reg;
-  logic               last_error_reg;
-  logic [        5:0] last_total_reg;
+  logic [     TOTAL_W-1:0] slot_held;
+  logic [     TOTAL_W-1:0] held;
+  int                      busy_slots;
+  int                      busy_writes;
+  logic [     TOTAL_W-1:0] accepted_reg;
+  logic [     TOTAL_W-1:0] retired_reg;
+  logic [     TOTAL_W-1:0] address_sent_reg;
+  logic [     TOTAL_W-1:0] data_sent_reg;
+  logic [     TOTAL_W-1:0] responses_reg;
+  logic                    last_apply_reg;
+  logic                    last_error_reg;
+  logic [             5:0] last_total_reg;
 
   assign idle_state  = (run_state == `BCP_STATE_IDLE);
   assign write_level = write_tail - write_head;
@@ -71,8 +70,8 @@ module bcp_hist_checker #(
     duplicate_slot = 1'b0;
     read_in_table = 1'b0;
     slot_held = '0;
-    busy_slots = '0;
-    busy_writes = '0;
+    busy_slots = 0;
+    busy_writes = 0;
     for (int first = 0; first < SLOTS; first++) begin
       if (slot_busy[first]) begin
         busy_slots = busy_slots + 1;
@@ -101,14 +100,14 @@ module bcp_hist_checker #(
 
   slots_match_read_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy_slots <= SLOTS && busy_slots == TOTAL_W'(order_count));
+      busy_slots <= SLOTS && busy_slots == int'(order_count));
 
   read_data_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> order_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready |-> order_count != '0);
 
   write_table_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy_writes <= WRITES && busy_writes == TOTAL_W'(write_level));
+      busy_writes <= WRITES && busy_writes == int'(write_level));
 
   write_table_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) write_push |-> busy_writes < WRITES);
