@@ -19,3 +19,4 @@ include mk/lint.mk
 include mk/elab.mk
 include mk/tb.mk
 include mk/test.mk
+include mk/formal.mk

@@ -385,17 +385,13 @@ and a 10-bit signed time offset in LSB. The calibrated energy is
 min((raw x gain) >> 14, 4095). A single is accepted when E_LO <= energy <= E_HI
 and is otherwise counted as energy-rejected. The offset is added to the time.
 
-The offset can put the stream out of order by up to 1,024 LSB, so an 8-entry
+The offset can put the stream out of order by up to 1,023 LSB, so an 8-entry
 re-sort follows with bound (merge bound - 512 LSB). The merge bound travels
 through the lookup and multiply stages in step with the data. If the re-sort is
 full and its earliest entry is not yet at or below its bound, that entry is
 forced out, and a later single that would go before it is dropped and counted
 as dropped. A single is counted as accepted when it leaves the re-sort. Singles of equal
 calibrated time leave the re-sort in merge order.
-
-Until the calibration unit is built, the merged stream passes to the
-coincidence unit unchanged (unit gain, zero offset, every single accepted at the
-merge output).
 
 Coincidence
 -----------
@@ -956,9 +952,11 @@ registered. The status masks and the STATUS BUS_ERROR bit clear at the start of
 a run.
 
 Windows. CAL_DATA and LUT_DATA reach the calibration SRAM and the plane table at
-CAL_ADDR and LUT_ADDR. A read holds ``s_apb_pready`` low for up to 4 cycles.
-Until the calibration unit and the LOR unit are built, CAL_ADDR, CAL_DATA,
-LUT_ADDR and LUT_DATA are unmapped.
+CAL_ADDR and LUT_ADDR. A read holds ``s_apb_pready`` low for 3 cycles, and a
+write completes without wait states while the table write finishes behind it.
+The unused upper bits of CAL_DATA and LUT_DATA are ignored on write and read as
+zero. A window access outside IDLE gets PSLVERR and leaves the address
+unchanged.
 
 Concurrent requests
 -------------------
@@ -1062,7 +1060,8 @@ the pulses ``accepted``, ``rejected``, ``resort_drop``, ``prompt_pair``,
 ``prompt_truncated``, ``delayed_truncated``, ``delay_overflow``,
 ``out_of_range``, ``saturated[7:0]`` (a count), ``list_lost``,
 ``bus_error_write``, ``bus_error_read``, the idle inputs ``merge_closed``,
-``coinc_idle``, ``list_idle``, ``hist_idle``, ``axi_idle``, and ``irq``.
+``coinc_idle``, ``list_idle``, ``hist_idle``, ``axi_idle``, the table ports
+``cal_*`` and ``lut_*`` of ``bcp_calib`` and ``bcp_lor``, and ``irq``.
 
 ``bcp_calib``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``e_lo[11:0]``,
 ``e_hi[11:0]``, the ``s_*`` stream from the merge, the ``m_*`` stream to the

@@ -8,12 +8,17 @@ rtl/bcp_ram_2p.v
 rtl/bcp_ingress.v
 rtl/bcp_merge_node.v
 rtl/bcp_merge.v
+rtl/bcp_calib.v
 rtl/bcp_coinc_window.v
 rtl/bcp_coinc_result.v
 rtl/bcp_coinc_delay.v
 rtl/bcp_coinc_gate.v
 rtl/bcp_coinc.v
+rtl/bcp_lor.v
+rtl/bcp_hist_lane.v
+rtl/bcp_hist.v
 rtl/bcp_list.v
+rtl/bcp_skid.v
 rtl/bcp_axi.v
 rtl/bcp_regs.v
 rtl/bcp_top.v

@@ -79,68 +79,24 @@ module bcp_axi (
   localparam ORDER_DEPTH = 16;
   localparam ORDER_COUNT_W = 5;
 
-  // Every channel has an output register and a spare register. The spare
-  // takes the transfer that arrives while the output stalls, so the ready
-  // towards the source comes from a flop and the rate stays one a cycle.
-  reg             aw_out_valid_reg;
-  reg             aw_out_valid_next;
-  reg  [AW_W-1:0] aw_out_reg;
-  reg  [AW_W-1:0] aw_out_next;
-  reg             aw_spare_valid_reg;
-  reg             aw_spare_valid_next;
-  reg  [AW_W-1:0] aw_spare_reg;
-  reg  [AW_W-1:0] aw_spare_next;
-
-  reg             w_out_valid_reg;
-  reg             w_out_valid_next;
-  reg  [ W_W-1:0] w_out_reg;
-  reg  [ W_W-1:0] w_out_next;
-  reg             w_spare_valid_reg;
-  reg             w_spare_valid_next;
-  reg  [ W_W-1:0] w_spare_reg;
-  reg  [ W_W-1:0] w_spare_next;
-
-  reg             b_out_valid_reg;
-  reg             b_out_valid_next;
-  reg  [ B_W-1:0] b_out_reg;
-  reg  [ B_W-1:0] b_out_next;
-  reg             b_spare_valid_reg;
-  reg             b_spare_valid_next;
-  reg  [ B_W-1:0] b_spare_reg;
-  reg  [ B_W-1:0] b_spare_next;
-
-  reg             ar_out_valid_reg;
-  reg             ar_out_valid_next;
-  reg  [AR_W-1:0] ar_out_reg;
-  reg  [AR_W-1:0] ar_out_next;
-  reg             ar_spare_valid_reg;
-  reg             ar_spare_valid_next;
-  reg  [AR_W-1:0] ar_spare_reg;
-  reg  [AR_W-1:0] ar_spare_next;
-
-  reg             r_out_valid_reg;
-  reg             r_out_valid_next;
-  reg  [ R_W-1:0] r_out_reg;
-  reg  [ R_W-1:0] r_out_next;
-  reg             r_spare_valid_reg;
-  reg             r_spare_valid_next;
-  reg  [ R_W-1:0] r_spare_reg;
-  reg  [ R_W-1:0] r_spare_next;
-
   // write address arbitration
   reg             prefer_hist_reg;
   reg             prefer_hist_next;
   reg  [AW_W-1:0] aw_request;
   wire            grant_list;
   wire            grant_hist;
+  wire            aw_valid;
+  wire            aw_ready;
   wire            aw_push;
+  wire [AW_W-1:0] aw_out;
   wire            order_ready;
 
   assign grant_hist = s_hist_awvalid && (!s_list_awvalid || prefer_hist_reg);
   assign grant_list = s_list_awvalid && !grant_hist;
-  assign aw_push = (s_list_awvalid || s_hist_awvalid) && order_ready && !aw_spare_valid_reg;
-  assign s_list_awready = grant_list && order_ready && !aw_spare_valid_reg;
-  assign s_hist_awready = grant_hist && order_ready && !aw_spare_valid_reg;
+  assign aw_valid = (s_list_awvalid || s_hist_awvalid) && order_ready;
+  assign aw_push = aw_valid && aw_ready;
+  assign s_list_awready = grant_list && order_ready && aw_ready;
+  assign s_hist_awready = grant_hist && order_ready && aw_ready;
 
   always @* begin
     if (grant_hist) aw_request = {`BCP_ID_HIST, s_hist_awaddr, {LEN_W{1'b0}}};
@@ -150,29 +106,20 @@ module bcp_axi (
     if (aw_push) prefer_hist_next = grant_list;
   end
 
-  always @* begin
-    aw_out_valid_next   = aw_out_valid_reg;
-    aw_out_next         = aw_out_reg;
-    aw_spare_valid_next = aw_spare_valid_reg;
-    aw_spare_next       = aw_spare_reg;
+  bcp_skid #(
+      .WIDTH(AW_W)
+  ) aw_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(aw_valid),
+      .s_ready(aw_ready),
+      .s_data (aw_request),
+      .m_valid(m_axi_awvalid),
+      .m_ready(m_axi_awready),
+      .m_data (aw_out)
+  );
 
-    if (!aw_out_valid_reg || m_axi_awready) begin
-      if (aw_spare_valid_reg) begin
-        aw_out_valid_next   = 1'b1;
-        aw_out_next         = aw_spare_reg;
-        aw_spare_valid_next = 1'b0;
-      end else begin
-        aw_out_valid_next = aw_push;
-        if (aw_push) aw_out_next = aw_request;
-      end
-    end else if (aw_push) begin
-      aw_spare_valid_next = 1'b1;
-      aw_spare_next       = aw_request;
-    end
-  end
-
-  assign m_axi_awvalid = aw_out_valid_reg;
-  assign {m_axi_awid, m_axi_awaddr, m_axi_awlen} = aw_out_reg;
+  assign {m_axi_awid, m_axi_awaddr, m_axi_awlen} = aw_out;
   assign m_axi_awsize = 3'd3;
   assign m_axi_awburst = 2'b01;
 
@@ -199,137 +146,103 @@ module bcp_axi (
   );
 
   // write data
+  wire           w_valid;
+  wire           w_ready;
   wire           w_push;
   wire [W_W-1:0] w_request;
+  wire [W_W-1:0] w_out;
 
   assign w_request = order_is_hist ? {1'b1, s_hist_wdata} : {s_list_wlast, s_list_wdata};
-  assign s_list_wready = order_valid && !order_is_hist && !w_spare_valid_reg;
-  assign s_hist_wready = order_valid && order_is_hist && !w_spare_valid_reg;
-  assign w_push = (s_list_wvalid && s_list_wready) || (s_hist_wvalid && s_hist_wready);
+  assign w_valid = order_valid && (order_is_hist ? s_hist_wvalid : s_list_wvalid);
+  assign w_push = w_valid && w_ready;
+  assign s_list_wready = order_valid && !order_is_hist && w_ready;
+  assign s_hist_wready = order_valid && order_is_hist && w_ready;
   assign order_pop = w_push && w_request[DATA_W];
 
-  always @* begin
-    w_out_valid_next   = w_out_valid_reg;
-    w_out_next         = w_out_reg;
-    w_spare_valid_next = w_spare_valid_reg;
-    w_spare_next       = w_spare_reg;
+  bcp_skid #(
+      .WIDTH(W_W)
+  ) w_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(w_valid),
+      .s_ready(w_ready),
+      .s_data (w_request),
+      .m_valid(m_axi_wvalid),
+      .m_ready(m_axi_wready),
+      .m_data (w_out)
+  );
 
-    if (!w_out_valid_reg || m_axi_wready) begin
-      if (w_spare_valid_reg) begin
-        w_out_valid_next   = 1'b1;
-        w_out_next         = w_spare_reg;
-        w_spare_valid_next = 1'b0;
-      end else begin
-        w_out_valid_next = w_push;
-        if (w_push) w_out_next = w_request;
-      end
-    end else if (w_push) begin
-      w_spare_valid_next = 1'b1;
-      w_spare_next       = w_request;
-    end
-  end
-
-  assign m_axi_wvalid = w_out_valid_reg;
-  assign {m_axi_wlast, m_axi_wdata} = w_out_reg;
+  assign {m_axi_wlast, m_axi_wdata} = w_out;
   assign m_axi_wstrb = 8'hff;
 
   // write responses, routed by ID
-  wire b_push;
-  wire b_is_list;
+  wire           b_push;
+  wire           b_valid;
+  wire           b_ready;
+  wire [B_W-1:0] b_out;
+  wire           b_is_list;
 
-  assign m_axi_bready = !b_spare_valid_reg;
   assign b_push = m_axi_bvalid && m_axi_bready;
 
-  always @* begin
-    b_out_valid_next   = b_out_valid_reg;
-    b_out_next         = b_out_reg;
-    b_spare_valid_next = b_spare_valid_reg;
-    b_spare_next       = b_spare_reg;
+  bcp_skid #(
+      .WIDTH(B_W)
+  ) b_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(m_axi_bvalid),
+      .s_ready(m_axi_bready),
+      .s_data ({m_axi_bid, m_axi_bresp}),
+      .m_valid(b_valid),
+      .m_ready(b_ready),
+      .m_data (b_out)
+  );
 
-    if (!b_out_valid_reg || (b_is_list ? s_list_bready : s_hist_bready)) begin
-      if (b_spare_valid_reg) begin
-        b_out_valid_next   = 1'b1;
-        b_out_next         = b_spare_reg;
-        b_spare_valid_next = 1'b0;
-      end else begin
-        b_out_valid_next = b_push;
-        if (b_push) b_out_next = {m_axi_bid, m_axi_bresp};
-      end
-    end else if (b_push) begin
-      b_spare_valid_next = 1'b1;
-      b_spare_next       = {m_axi_bid, m_axi_bresp};
-    end
-  end
-
-  assign b_is_list = (b_out_reg[B_W-1:RESP_W] == `BCP_ID_LIST);
-  assign s_list_bvalid = b_out_valid_reg && b_is_list;
-  assign s_hist_bvalid = b_out_valid_reg && !b_is_list;
-  assign s_list_bresp = b_out_reg[RESP_W-1:0];
-  assign s_hist_bresp = b_out_reg[RESP_W-1:0];
+  assign b_is_list = (b_out[B_W-1:RESP_W] == `BCP_ID_LIST);
+  assign b_ready = b_is_list ? s_list_bready : s_hist_bready;
+  assign s_list_bvalid = b_valid && b_is_list;
+  assign s_hist_bvalid = b_valid && !b_is_list;
+  assign s_list_bresp = b_out[RESP_W-1:0];
+  assign s_hist_bresp = b_out[RESP_W-1:0];
 
   // read address
-  wire ar_push;
+  bcp_skid #(
+      .WIDTH(AR_W)
+  ) ar_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_hist_arvalid),
+      .s_ready(s_hist_arready),
+      .s_data (s_hist_araddr),
+      .m_valid(m_axi_arvalid),
+      .m_ready(m_axi_arready),
+      .m_data (m_axi_araddr)
+  );
 
-  assign s_hist_arready = !ar_spare_valid_reg;
-  assign ar_push = s_hist_arvalid && s_hist_arready;
-
-  always @* begin
-    ar_out_valid_next   = ar_out_valid_reg;
-    ar_out_next         = ar_out_reg;
-    ar_spare_valid_next = ar_spare_valid_reg;
-    ar_spare_next       = ar_spare_reg;
-
-    if (!ar_out_valid_reg || m_axi_arready) begin
-      if (ar_spare_valid_reg) begin
-        ar_out_valid_next   = 1'b1;
-        ar_out_next         = ar_spare_reg;
-        ar_spare_valid_next = 1'b0;
-      end else begin
-        ar_out_valid_next = ar_push;
-        if (ar_push) ar_out_next = s_hist_araddr;
-      end
-    end else if (ar_push) begin
-      ar_spare_valid_next = 1'b1;
-      ar_spare_next       = s_hist_araddr;
-    end
-  end
-
-  assign m_axi_arvalid = ar_out_valid_reg;
-  assign m_axi_araddr = ar_out_reg;
   assign m_axi_arid = `BCP_ID_HIST;
   assign m_axi_arlen = 8'd0;
   assign m_axi_arsize = 3'd3;
   assign m_axi_arburst = 2'b01;
 
   // read data
-  wire r_push;
+  wire           r_push;
+  wire [R_W-1:0] r_out;
 
-  assign m_axi_rready = !r_spare_valid_reg;
   assign r_push = m_axi_rvalid && m_axi_rready;
 
-  always @* begin
-    r_out_valid_next   = r_out_valid_reg;
-    r_out_next         = r_out_reg;
-    r_spare_valid_next = r_spare_valid_reg;
-    r_spare_next       = r_spare_reg;
+  bcp_skid #(
+      .WIDTH(R_W)
+  ) r_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(m_axi_rvalid),
+      .s_ready(m_axi_rready),
+      .s_data ({m_axi_rresp, m_axi_rdata}),
+      .m_valid(s_hist_rvalid),
+      .m_ready(s_hist_rready),
+      .m_data (r_out)
+  );
 
-    if (!r_out_valid_reg || s_hist_rready) begin
-      if (r_spare_valid_reg) begin
-        r_out_valid_next   = 1'b1;
-        r_out_next         = r_spare_reg;
-        r_spare_valid_next = 1'b0;
-      end else begin
-        r_out_valid_next = r_push;
-        if (r_push) r_out_next = {m_axi_rresp, m_axi_rdata};
-      end
-    end else if (r_push) begin
-      r_spare_valid_next = 1'b1;
-      r_spare_next       = {m_axi_rresp, m_axi_rdata};
-    end
-  end
-
-  assign s_hist_rvalid = r_out_valid_reg;
-  assign {s_hist_rresp, s_hist_rdata} = r_out_reg;
+  assign {s_hist_rresp, s_hist_rdata} = r_out;
 
   // reads use one ID and single beats
   (* maybe_unused *)
@@ -345,51 +258,17 @@ module bcp_axi (
   always @(posedge clk) begin
     if (!rst_n) begin
       prefer_hist_reg     <= 1'b0;
-      aw_out_valid_reg    <= 1'b0;
-      aw_spare_valid_reg  <= 1'b0;
-      w_out_valid_reg     <= 1'b0;
-      w_spare_valid_reg   <= 1'b0;
-      b_out_valid_reg     <= 1'b0;
-      b_spare_valid_reg   <= 1'b0;
-      ar_out_valid_reg    <= 1'b0;
-      ar_spare_valid_reg  <= 1'b0;
-      r_out_valid_reg     <= 1'b0;
-      r_spare_valid_reg   <= 1'b0;
       bus_error_write_reg <= 1'b0;
       bus_error_read_reg  <= 1'b0;
     end else begin
       prefer_hist_reg     <= prefer_hist_next;
-      aw_out_valid_reg    <= aw_out_valid_next;
-      aw_spare_valid_reg  <= aw_spare_valid_next;
-      w_out_valid_reg     <= w_out_valid_next;
-      w_spare_valid_reg   <= w_spare_valid_next;
-      b_out_valid_reg     <= b_out_valid_next;
-      b_spare_valid_reg   <= b_spare_valid_next;
-      ar_out_valid_reg    <= ar_out_valid_next;
-      ar_spare_valid_reg  <= ar_spare_valid_next;
-      r_out_valid_reg     <= r_out_valid_next;
-      r_spare_valid_reg   <= r_spare_valid_next;
       bus_error_write_reg <= b_push && m_axi_bresp[1];
       bus_error_read_reg  <= r_push && m_axi_rresp[1];
     end
   end
 
-  // payload registers
-  always @(posedge clk) begin
-    aw_out_reg   <= aw_out_next;
-    aw_spare_reg <= aw_spare_next;
-    w_out_reg    <= w_out_next;
-    w_spare_reg  <= w_spare_next;
-    b_out_reg    <= b_out_next;
-    b_spare_reg  <= b_spare_next;
-    ar_out_reg   <= ar_out_next;
-    ar_spare_reg <= ar_spare_next;
-    r_out_reg    <= r_out_next;
-    r_spare_reg  <= r_spare_next;
-  end
-
   assign bus_error_write = bus_error_write_reg;
   assign bus_error_read = bus_error_read_reg;
-  assign idle = (order_count == {ORDER_COUNT_W{1'b0}}) && !aw_out_valid_reg && !w_out_valid_reg;
+  assign idle = (order_count == {ORDER_COUNT_W{1'b0}}) && !m_axi_awvalid && !m_axi_wvalid;
 
 endmodule

@@ -56,8 +56,6 @@ module bcp_hist #(
   localparam [COUNT_W-1:0] COUNT_FULL = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
-  integer slot;
-  integer lane;
   integer entry;
 
   wire idle_state;
@@ -152,7 +150,9 @@ module bcp_hist #(
   wire                head_merge;
   wire                head_allocate;
 
-  always @* begin
+  always @* begin : slot_match_search
+    integer slot;
+    integer lane;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       slot_match[slot] = slot_busy_reg[slot] && (slot_word_reg[slot] == head_word_reg);
 
@@ -170,7 +170,8 @@ module bcp_hist #(
     end
   end
 
-  always @* begin
+  always @* begin : free_search
+    integer slot;
     free_found = 1'b0;
     free_slot  = {SLOT_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
@@ -186,7 +187,10 @@ module bcp_hist #(
   assign head_take = head_merge || head_allocate;
 
   // slot updates
-  always @* begin
+  always @* begin : slot_update
+    integer slot;
+    integer lane;
+    lane = 0;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       slot_busy_next[slot] = slot_busy_reg[slot];
       slot_word_next[slot] = slot_word_reg[slot];
@@ -279,7 +283,8 @@ module bcp_hist #(
     end
   endgenerate
 
-  always @* begin
+  always @* begin : apply_sum
+    integer lane;
     apply_total = {TOTAL_W{1'b0}};
     apply_lost_total = {TOTAL_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -423,7 +428,8 @@ module bcp_hist #(
   end
 
   // payload registers
-  always @(posedge clk) begin
+  always @(posedge clk) begin : slot_payload
+    integer slot;
     if (fifo_pop) begin
       {head_word_reg, head_lane_reg, head_negative_reg} <= fifo_data;
     end

@@ -65,6 +65,10 @@
 `define BCP_IRQ_LINK 3
 `define BCP_IRQ_DROP 4
 `define BCP_IRQ_BUS_ERROR 5
+`define BCP_CAL_DATA_GAIN 15:0
+`define BCP_CAL_DATA_OFFSET 25:16
+`define BCP_LUT_DATA_PLANE 7:0
+`define BCP_LUT_DATA_VALID 8
 
 // delay mode
 `define BCP_DELAY_SUBTRACT 1'b0
@@ -95,6 +99,8 @@
 `define BCP_POLICY_MAX 32'd2
 `define BCP_MIN_MOD_SEP_MAX 32'd12
 `define BCP_ENERGY_MAX 32'd4095
+`define BCP_CAL_ADDR_MAX 32'd6143
+`define BCP_LUT_ADDR_MAX 32'd255
 `define BCP_RADIAL_BINS_MIN 32'd1
 `define BCP_RADIAL_BINS_MAX 32'd384
 `define BCP_TOF_BINS_MIN 32'd1
@@ -113,5 +119,10 @@
 `define BCP_TOF_BINS_W 5
 `define BCP_TOF_BIN_W_W 12
 `define BCP_PLANES_W 9
+
+// table windows, CAL_ADDR is a global crystal number
+`define BCP_CAL_DATA_W 26
+`define BCP_LUT_ADDR_W 8
+`define BCP_LUT_DATA_W 9
 
 `endif

@@ -37,6 +37,18 @@ module bcp_regs (
     output [     `BCP_ADDR_W-1:0] list_size,
     output [     `BCP_ADDR_W-1:0] list_tail,
     output [     `BCP_ADDR_W-1:0] list_irq_level,
+    output                        cal_request,
+    output                        cal_write,
+    output [    `BCP_GXTAL_W-1:0] cal_addr,
+    output [ `BCP_CAL_DATA_W-1:0] cal_wdata,
+    input                         cal_done,
+    input  [ `BCP_CAL_DATA_W-1:0] cal_rdata,
+    output                        lut_request,
+    output                        lut_write,
+    output [ `BCP_LUT_ADDR_W-1:0] lut_addr,
+    output [ `BCP_LUT_DATA_W-1:0] lut_wdata,
+    input                         lut_done,
+    input  [ `BCP_LUT_DATA_W-1:0] lut_rdata,
     input  [     `BCP_ADDR_W-1:0] list_head,
     input  [    `BCP_NUM_MOD-1:0] single_in,
     input  [    `BCP_NUM_MOD-1:0] drop,
@@ -85,6 +97,10 @@ module bcp_regs (
   localparam HIST_ALIGN_W = `BCP_HIST_ALIGN_W;
   localparam LIST_ALIGN_W = `BCP_LIST_ALIGN_W;
   localparam TAIL_ALIGN_W = `BCP_TAIL_ALIGN_W;
+  localparam CAL_ADDR_W = `BCP_GXTAL_W;
+  localparam CAL_DATA_W = `BCP_CAL_DATA_W;
+  localparam LUT_ADDR_W = `BCP_LUT_ADDR_W;
+  localparam LUT_DATA_W = `BCP_LUT_DATA_W;
 
   localparam STATE_IDLE = `BCP_STATE_IDLE;
   localparam STATE_RUNNING = `BCP_STATE_RUNNING;
@@ -138,6 +154,7 @@ module bcp_regs (
 
   localparam [2:0] CONFIG_RESET = `BCP_CONFIG_RESET;
   localparam [ADDR_W-1:0] LIST_SIZE_RESET = `BCP_LIST_SIZE_RESET;
+  localparam [DATA_W-1:0] CAL_ADDR_MAX = `BCP_CAL_ADDR_MAX;
 
   // apb capture
   reg     [          APB_ADDR_W-1:0] apb_address_reg;
@@ -160,7 +177,35 @@ module bcp_regs (
   wire                               apb_access;
   wire                               apb_run_refused;
   wire                               apb_error;
+  wire                               apb_complete;
   wire                               write_accept;
+
+  // table windows
+  reg     [          CAL_ADDR_W-1:0] cal_address_reg;
+  reg     [          CAL_ADDR_W-1:0] cal_address_next;
+  reg     [          LUT_ADDR_W-1:0] lut_address_reg;
+  reg     [          LUT_ADDR_W-1:0] lut_address_next;
+  reg                                table_request_reg;
+  reg                                table_request_next;
+  reg                                table_read_reg;
+  reg                                table_read_next;
+  reg                                table_lut_reg;
+  reg                                table_lut_next;
+  reg                                table_write_reg;
+  reg                                table_write_next;
+  reg     [          CAL_ADDR_W-1:0] table_address_reg;
+  reg     [          CAL_ADDR_W-1:0] table_address_next;
+  reg     [          CAL_DATA_W-1:0] table_wdata_reg;
+  reg     [          CAL_DATA_W-1:0] table_wdata_next;
+  wire                               apb_table;
+  wire                               apb_table_lut;
+  wire                               apb_table_refused;
+  wire                               table_access;
+  wire                               table_done;
+  wire                               table_free;
+  wire                               table_start;
+  wire                               table_hold;
+  wire    [              DATA_W-1:0] table_rdata;
 
   // run control
   reg     [             STATE_W-1:0] state_reg;
@@ -332,11 +377,14 @@ module bcp_regs (
       `BCP_REG_MIN_MOD_SEP: read_value[SEP_W-1:0] = min_mod_sep_reg;
       `BCP_REG_E_LO: read_value[ENERGY_W-1:0] = e_lo_reg;
       `BCP_REG_E_HI: read_value[ENERGY_W-1:0] = e_hi_reg;
+      `BCP_REG_CAL_ADDR: read_value[CAL_ADDR_W-1:0] = cal_address_reg;
+      `BCP_REG_CAL_DATA, `BCP_REG_LUT_DATA: ;
       `BCP_REG_HIST_BASE: read_value = hist_base_value;
       `BCP_REG_RADIAL_BINS: read_value[RADIAL_W-1:0] = radial_bins_reg;
       `BCP_REG_TOF_BINS: read_value[TOF_BINS_W-1:0] = tof_bins_reg;
       `BCP_REG_TOF_BIN_W: read_value[TOF_BIN_W_W-1:0] = tof_bin_w_reg;
       `BCP_REG_NUM_PLANES: read_value[PLANES_W-1:0] = num_planes_reg;
+      `BCP_REG_LUT_ADDR: read_value[LUT_ADDR_W-1:0] = lut_address_reg;
       `BCP_REG_LIST_BASE: read_value = list_base_value;
       `BCP_REG_LIST_SIZE: read_value = list_size_value;
       `BCP_REG_LIST_TAIL: read_value = list_tail_value;
@@ -419,6 +467,15 @@ module bcp_regs (
         decode_idle_only   = 1'b1;
         decode_range_error = (s_apb_pwdata > `BCP_ENERGY_MAX);
       end
+      `BCP_REG_CAL_ADDR: begin
+        decode_idle_only   = 1'b1;
+        decode_range_error = (s_apb_pwdata > `BCP_CAL_ADDR_MAX);
+      end
+      `BCP_REG_LUT_ADDR: begin
+        decode_idle_only   = 1'b1;
+        decode_range_error = (s_apb_pwdata > `BCP_LUT_ADDR_MAX);
+      end
+      `BCP_REG_CAL_DATA, `BCP_REG_LUT_DATA: decode_idle_only = 1'b1;
       `BCP_REG_HIST_BASE: begin
         decode_idle_only   = 1'b1;
         decode_range_error = |s_apb_pwdata[HIST_ALIGN_W-1:0];
@@ -450,7 +507,7 @@ module bcp_regs (
       `BCP_REG_LIST_SIZE: begin
         decode_idle_only = 1'b1;
         decode_range_error = (|s_apb_pwdata[LIST_ALIGN_W-1:0]) |
-            (s_apb_pwdata < `BCP_LIST_SIZE_MIN) | list_beyond;
+            (s_apb_pwdata < `BCP_LIST_SIZE_MIN) | (s_apb_pwdata <= list_tail_value) | list_beyond;
       end
       `BCP_REG_LIST_TAIL: begin
         decode_range_error = (|s_apb_pwdata[TAIL_ALIGN_W-1:0]) | (s_apb_pwdata >= list_size_value);
@@ -479,13 +536,84 @@ module bcp_regs (
   assign apb_access = s_apb_psel & s_apb_penable;
   assign apb_run_refused = (apb_address_reg == `BCP_REG_RUN) & apb_wdata_reg[`BCP_RUN_RUN] &
       (state_reg == STATE_DRAINING);
-  assign apb_error = apb_unmapped_reg | (apb_write_reg & (apb_read_only_reg |
+  assign apb_table_lut = (apb_address_reg == `BCP_REG_LUT_DATA);
+  assign apb_table = (apb_address_reg == `BCP_REG_CAL_DATA) | apb_table_lut;
+  assign apb_table_refused = apb_table & (state_reg != STATE_IDLE);
+  assign apb_error = apb_unmapped_reg | apb_table_refused | (apb_write_reg & (apb_read_only_reg |
       apb_range_error_reg | (apb_idle_only_reg & (state_reg != STATE_IDLE)) | apb_run_refused));
-  assign write_accept = apb_access & apb_write_reg & ~apb_error;
+  assign apb_complete = apb_access & ~table_hold;
+  assign write_accept = apb_complete & apb_write_reg & ~apb_error;
 
-  assign s_apb_prdata = apb_rdata_reg;
-  assign s_apb_pready = 1'b1;
+  assign s_apb_prdata = apb_table ? table_rdata : apb_rdata_reg;
+  assign s_apb_pready = ~table_hold;
   assign s_apb_pslverr = apb_access & apb_error;
+
+  // Table writes are posted and complete without wait states. The next
+  // access comes two cycles later at the earliest, by when a write has its
+  // done, so a back-to-back window access starts in the done cycle and the
+  // request stays high into the new operation. A read waits for its data.
+  assign table_access = apb_access & apb_table & ~apb_error;
+  assign table_done = table_lut_reg ? lut_done : cal_done;
+  assign table_free = ~table_request_reg | table_done;
+  assign table_start = table_access & ~table_read_reg & table_free;
+  assign table_hold = table_access & ~(apb_write_reg ? table_free : (table_read_reg & table_done));
+  assign table_rdata = table_lut_reg ? {{(DATA_W - LUT_DATA_W) {1'b0}}, lut_rdata} :
+      {{(DATA_W - CAL_DATA_W) {1'b0}}, cal_rdata};
+
+  always @* begin
+    table_request_next = table_request_reg & ~table_done;
+    table_read_next    = table_read_reg & ~table_done;
+    table_lut_next     = table_lut_reg;
+    table_write_next   = table_write_reg;
+    table_address_next = table_address_reg;
+    table_wdata_next   = table_wdata_reg;
+    cal_address_next   = cal_address_reg;
+    lut_address_next   = lut_address_reg;
+
+    if (table_start) begin
+      table_request_next = 1'b1;
+      table_read_next    = ~apb_write_reg;
+      table_lut_next     = apb_table_lut;
+      table_write_next   = apb_write_reg;
+      table_wdata_next   = apb_wdata_reg[CAL_DATA_W-1:0];
+      if (apb_table_lut) begin
+        table_address_next = {{(CAL_ADDR_W - LUT_ADDR_W) {1'b0}}, lut_address_reg};
+        lut_address_next   = lut_address_reg + 1'b1;
+      end else begin
+        table_address_next = cal_address_reg;
+        cal_address_next = (cal_address_reg == CAL_ADDR_MAX[CAL_ADDR_W-1:0]) ?
+            {CAL_ADDR_W{1'b0}} : cal_address_reg + 1'b1;
+      end
+    end
+
+    if (write_accept && apb_address_reg == `BCP_REG_CAL_ADDR) begin
+      cal_address_next = apb_wdata_reg[CAL_ADDR_W-1:0];
+    end
+    if (write_accept && apb_address_reg == `BCP_REG_LUT_ADDR) begin
+      lut_address_next = apb_wdata_reg[LUT_ADDR_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_request_reg <= 1'b0;
+      table_read_reg    <= 1'b0;
+      cal_address_reg   <= {CAL_ADDR_W{1'b0}};
+      lut_address_reg   <= {LUT_ADDR_W{1'b0}};
+    end else begin
+      table_request_reg <= table_request_next;
+      table_read_reg    <= table_read_next;
+      cal_address_reg   <= cal_address_next;
+      lut_address_reg   <= lut_address_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    table_lut_reg     <= table_lut_next;
+    table_write_reg   <= table_write_next;
+    table_address_reg <= table_address_next;
+    table_wdata_reg   <= table_wdata_next;
+  end
 
   // run state
   assign run_write = write_accept & (apb_address_reg == `BCP_REG_RUN);
@@ -827,6 +955,14 @@ module bcp_regs (
   assign list_size      = list_size_value;
   assign list_tail      = list_tail_value;
   assign list_irq_level = list_irq_level_reg;
+  assign cal_request    = table_request_reg & ~table_lut_reg;
+  assign cal_write      = table_write_reg;
+  assign cal_addr       = table_address_reg;
+  assign cal_wdata      = table_wdata_reg;
+  assign lut_request    = table_request_reg & table_lut_reg;
+  assign lut_write      = table_write_reg;
+  assign lut_addr       = table_address_reg[LUT_ADDR_W-1:0];
+  assign lut_wdata      = table_wdata_reg[LUT_DATA_W-1:0];
   assign irq            = irq_reg;
 
 endmodule

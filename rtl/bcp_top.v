@@ -75,46 +75,35 @@ module bcp_top (
   wire                           apb_ready;
   wire                           apb_error;
 
-  // Fields for the calibration, LOR and histogram units, and the histogram
-  // side of the AXI unit, stay open until those units are inserted.
+  wire                           hist_en;
+  wire                           delay_mode;
+  wire    [   `BCP_ENERGY_W-1:0] e_lo;
+  wire    [   `BCP_ENERGY_W-1:0] e_hi;
+  wire    [          ADDR_W-1:0] hist_base;
+  wire    [   `BCP_RADIAL_W-1:0] radial_bins;
+  wire    [ `BCP_TOF_BINS_W-1:0] tof_bins;
+  wire    [`BCP_TOF_BIN_W_W-1:0] tof_bin_w;
+  wire    [   `BCP_PLANES_W-1:0] num_planes;
+
+  // the list level interrupt is raised inside the register block
   /* verilator lint_off UNUSEDSIGNAL */
   (* maybe_unused *)
-  wire                           hist_en;
-  (* maybe_unused *)
-  wire                           delay_mode;
-  (* maybe_unused *)
-  wire    [   `BCP_ENERGY_W-1:0] e_lo;
-  (* maybe_unused *)
-  wire    [   `BCP_ENERGY_W-1:0] e_hi;
-  (* maybe_unused *)
-  wire    [          ADDR_W-1:0] hist_base;
-  (* maybe_unused *)
-  wire    [   `BCP_RADIAL_W-1:0] radial_bins;
-  (* maybe_unused *)
-  wire    [ `BCP_TOF_BINS_W-1:0] tof_bins;
-  (* maybe_unused *)
-  wire    [`BCP_TOF_BIN_W_W-1:0] tof_bin_w;
-  (* maybe_unused *)
-  wire    [   `BCP_PLANES_W-1:0] num_planes;
-  (* maybe_unused *)
   wire    [          ADDR_W-1:0] list_irq_level;
-  (* maybe_unused *)
-  wire                           hist_awready;
-  (* maybe_unused *)
-  wire                           hist_wready;
-  (* maybe_unused *)
-  wire                           hist_bvalid;
-  (* maybe_unused *)
-  wire    [                 1:0] hist_bresp;
-  (* maybe_unused *)
-  wire                           hist_arready;
-  (* maybe_unused *)
-  wire                           hist_rvalid;
-  (* maybe_unused *)
-  wire    [          DATA_W-1:0] hist_rdata;
-  (* maybe_unused *)
-  wire    [                 1:0] hist_rresp;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // table ports
+  wire                           cal_request;
+  wire                           cal_write;
+  wire    [    `BCP_GXTAL_W-1:0] cal_addr;
+  wire    [ `BCP_CAL_DATA_W-1:0] cal_wdata;
+  wire                           cal_done;
+  wire    [ `BCP_CAL_DATA_W-1:0] cal_rdata;
+  wire                           lut_request;
+  wire                           lut_write;
+  wire    [ `BCP_LUT_ADDR_W-1:0] lut_addr;
+  wire    [ `BCP_LUT_DATA_W-1:0] lut_wdata;
+  wire                           lut_done;
+  wire    [ `BCP_LUT_DATA_W-1:0] lut_rdata;
 
   // lanes
   wire    [           LANES-1:0] lane_tready;
@@ -139,7 +128,17 @@ module bcp_top (
   wire    [          TIME_W-1:0] root_bound;
   wire                           root_bound_valid;
   wire                           root_closed;
+
+  // calibrated stream
+  wire                           calib_valid;
+  wire    [        SINGLE_W-1:0] calib_single;
+  wire                           calib_ready;
+  wire    [          TIME_W-1:0] calib_bound;
+  wire                           calib_bound_valid;
+  wire                           calib_closed;
   wire                           accepted;
+  wire                           rejected;
+  wire                           resort_drop;
 
   // seed
   reg                            seed_found;
@@ -154,6 +153,9 @@ module bcp_top (
   // coincidence
   wire                           token_valid;
   wire    [     `BCP_WORD_W-1:0] token;
+  wire                           token_ready;
+  wire                           token_taken;
+  wire                           token_event;
   wire                           prompt_pair;
   wire                           delayed_pair;
   wire                           prompt_multiple;
@@ -162,6 +164,38 @@ module bcp_top (
   wire                           delayed_truncated;
   wire                           delay_overflow;
   wire                           coinc_idle;
+
+  // lor unit
+  wire                           lor_valid;
+  wire                           lor_ready;
+  wire                           increment_valid;
+  wire    [          ADDR_W-1:0] increment_address;
+  wire    [                 1:0] increment_lane;
+  wire                           increment_negative;
+  wire                           increment_ready;
+  wire                           out_of_range;
+  wire                           lor_idle;
+
+  // histogrammer
+  wire                           hist_arvalid;
+  wire                           hist_arready;
+  wire    [          ADDR_W-1:0] hist_araddr;
+  wire                           hist_rvalid;
+  wire                           hist_rready;
+  wire    [          DATA_W-1:0] hist_rdata;
+  wire    [                 1:0] hist_rresp;
+  wire                           hist_awvalid;
+  wire                           hist_awready;
+  wire    [          ADDR_W-1:0] hist_awaddr;
+  wire                           hist_wvalid;
+  wire                           hist_wready;
+  wire    [          DATA_W-1:0] hist_wdata;
+  wire                           hist_bvalid;
+  wire                           hist_bready;
+  wire    [                 1:0] hist_bresp;
+  wire    [                 7:0] saturated;
+  wire                           hist_unit_idle;
+  wire                           hist_idle;
 
   // list writer
   wire                           list_flush;
@@ -242,8 +276,35 @@ module bcp_top (
       .m_closed     (root_closed)
   );
 
-  // every merged single is accepted until the calibration unit is inserted
-  assign accepted = root_valid & root_ready;
+  // calibration
+  bcp_calib calib (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run_state    (run_state),
+      .e_lo         (e_lo),
+      .e_hi         (e_hi),
+      .s_valid      (root_valid),
+      .s_single     (root_single),
+      .s_ready      (root_ready),
+      .s_bound      (root_bound),
+      .s_bound_valid(root_bound_valid),
+      .s_closed     (root_closed),
+      .m_valid      (calib_valid),
+      .m_single     (calib_single),
+      .m_ready      (calib_ready),
+      .m_bound      (calib_bound),
+      .m_bound_valid(calib_bound_valid),
+      .m_closed     (calib_closed),
+      .cal_request  (cal_request),
+      .cal_write    (cal_write),
+      .cal_addr     (cal_addr),
+      .cal_wdata    (cal_wdata),
+      .cal_done     (cal_done),
+      .cal_rdata    (cal_rdata),
+      .accepted     (accepted),
+      .rejected     (rejected),
+      .resort_drop  (resort_drop)
+  );
 
   // seed, lowest lane first
   always @* begin
@@ -288,18 +349,18 @@ module bcp_top (
       .delay_ofs        (delay_ofs),
       .policy           (policy),
       .min_mod_sep      (min_mod_sep),
-      .s_valid          (root_valid),
-      .s_single         (root_single),
-      .s_ready          (root_ready),
-      .s_bound          (root_bound),
-      .s_bound_valid    (root_bound_valid),
-      .s_closed         (root_closed),
+      .s_valid          (calib_valid),
+      .s_single         (calib_single),
+      .s_ready          (calib_ready),
+      .s_bound          (calib_bound),
+      .s_bound_valid    (calib_bound_valid),
+      .s_closed         (calib_closed),
       .seed_valid       (seed_valid_reg),
       .seed_coarse      (seed_coarse_reg),
       .gate_in          (gate_in),
       .m_valid          (token_valid),
       .m_token          (token),
-      .m_ready          (1'b1),
+      .m_ready          (token_ready),
       .prompt_pair      (prompt_pair),
       .delayed_pair     (delayed_pair),
       .prompt_multiple  (prompt_multiple),
@@ -309,6 +370,76 @@ module bcp_top (
       .delay_overflow   (delay_overflow),
       .idle             (coinc_idle)
   );
+
+  // Event words wait for the LOR unit while histogramming is on. Marks and
+  // gate words never wait, and the list writer sees every token once, when
+  // it leaves the coincidence unit.
+  assign token_event = ~token[`BCP_WORD_IS_EVENT_N];
+  assign lor_valid   = token_valid & token_event & hist_en;
+  assign token_ready = ~(token_event & hist_en) | lor_ready;
+  assign token_taken = token_valid & token_ready;
+
+  // lor unit
+  bcp_lor lor (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run_state   (run_state),
+      .hist_base   (hist_base),
+      .radial_bins (radial_bins),
+      .tof_bins    (tof_bins),
+      .tof_bin_w   (tof_bin_w),
+      .num_planes  (num_planes),
+      .delay_mode  (delay_mode),
+      .s_valid     (lor_valid),
+      .s_token     (token),
+      .s_ready     (lor_ready),
+      .m_valid     (increment_valid),
+      .m_address   (increment_address),
+      .m_lane      (increment_lane),
+      .m_negative  (increment_negative),
+      .m_ready     (increment_ready),
+      .out_of_range(out_of_range),
+      .lut_request (lut_request),
+      .lut_write   (lut_write),
+      .lut_addr    (lut_addr),
+      .lut_wdata   (lut_wdata),
+      .lut_done    (lut_done),
+      .lut_rdata   (lut_rdata),
+      .idle        (lor_idle)
+  );
+
+  // histogrammer
+  bcp_hist hist (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run_state    (run_state),
+      .delay_mode   (delay_mode),
+      .s_valid      (increment_valid),
+      .s_address    (increment_address),
+      .s_lane       (increment_lane),
+      .s_negative   (increment_negative),
+      .s_ready      (increment_ready),
+      .m_axi_arvalid(hist_arvalid),
+      .m_axi_arready(hist_arready),
+      .m_axi_araddr (hist_araddr),
+      .m_axi_rvalid (hist_rvalid),
+      .m_axi_rready (hist_rready),
+      .m_axi_rdata  (hist_rdata),
+      .m_axi_rresp  (hist_rresp),
+      .m_axi_awvalid(hist_awvalid),
+      .m_axi_awready(hist_awready),
+      .m_axi_awaddr (hist_awaddr),
+      .m_axi_wvalid (hist_wvalid),
+      .m_axi_wready (hist_wready),
+      .m_axi_wdata  (hist_wdata),
+      .m_axi_bvalid (hist_bvalid),
+      .m_axi_bready (hist_bready),
+      .m_axi_bresp  (hist_bresp),
+      .saturated    (saturated),
+      .idle         (hist_unit_idle)
+  );
+
+  assign hist_idle  = lor_idle & hist_unit_idle;
 
   // list writer
   assign list_flush = (run_state == `BCP_STATE_DRAINING) & coinc_idle;
@@ -321,7 +452,7 @@ module bcp_top (
       .list_base    (list_base),
       .list_size    (list_size),
       .list_tail    (list_tail),
-      .s_valid      (token_valid),
+      .s_valid      (token_taken),
       .s_word       (token),
       .flush        (list_flush),
       .list_head    (list_head),
@@ -340,7 +471,7 @@ module bcp_top (
       .m_axi_bresp  (list_bresp)
   );
 
-  // axi master, histogram side idle
+  // axi master
   bcp_axi axi (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -355,20 +486,20 @@ module bcp_top (
       .s_list_bvalid  (list_bvalid),
       .s_list_bready  (list_bready),
       .s_list_bresp   (list_bresp),
-      .s_hist_awvalid (1'b0),
+      .s_hist_awvalid (hist_awvalid),
       .s_hist_awready (hist_awready),
-      .s_hist_awaddr  ({ADDR_W{1'b0}}),
-      .s_hist_wvalid  (1'b0),
+      .s_hist_awaddr  (hist_awaddr),
+      .s_hist_wvalid  (hist_wvalid),
       .s_hist_wready  (hist_wready),
-      .s_hist_wdata   ({DATA_W{1'b0}}),
+      .s_hist_wdata   (hist_wdata),
       .s_hist_bvalid  (hist_bvalid),
-      .s_hist_bready  (1'b1),
+      .s_hist_bready  (hist_bready),
       .s_hist_bresp   (hist_bresp),
-      .s_hist_arvalid (1'b0),
+      .s_hist_arvalid (hist_arvalid),
       .s_hist_arready (hist_arready),
-      .s_hist_araddr  ({ADDR_W{1'b0}}),
+      .s_hist_araddr  (hist_araddr),
       .s_hist_rvalid  (hist_rvalid),
-      .s_hist_rready  (1'b1),
+      .s_hist_rready  (hist_rready),
       .s_hist_rdata   (hist_rdata),
       .s_hist_rresp   (hist_rresp),
       .m_axi_awid     (m_axi_awid),
@@ -439,6 +570,18 @@ module bcp_top (
       .list_size        (list_size),
       .list_tail        (list_tail),
       .list_irq_level   (list_irq_level),
+      .cal_request      (cal_request),
+      .cal_write        (cal_write),
+      .cal_addr         (cal_addr),
+      .cal_wdata        (cal_wdata),
+      .cal_done         (cal_done),
+      .cal_rdata        (cal_rdata),
+      .lut_request      (lut_request),
+      .lut_write        (lut_write),
+      .lut_addr         (lut_addr),
+      .lut_wdata        (lut_wdata),
+      .lut_done         (lut_done),
+      .lut_rdata        (lut_rdata),
       .list_head        (list_head),
       .single_in        (single_in),
       .drop             (drop),
@@ -446,8 +589,8 @@ module bcp_top (
       .timeout          (timeout),
       .link_error       (link_error),
       .accepted         (accepted),
-      .rejected         (1'b0),
-      .resort_drop      (1'b0),
+      .rejected         (rejected),
+      .resort_drop      (resort_drop),
       .prompt_pair      (prompt_pair),
       .delayed_pair     (delayed_pair),
       .prompt_multiple  (prompt_multiple),
@@ -455,15 +598,15 @@ module bcp_top (
       .prompt_truncated (prompt_truncated),
       .delayed_truncated(delayed_truncated),
       .delay_overflow   (delay_overflow),
-      .out_of_range     (1'b0),
-      .saturated        (8'd0),
+      .out_of_range     (out_of_range),
+      .saturated        (saturated),
       .list_lost        (list_lost),
       .bus_error_write  (bus_error_write),
       .bus_error_read   (bus_error_read),
       .merge_closed     (root_closed),
       .coinc_idle       (coinc_idle),
       .list_idle        (list_idle),
-      .hist_idle        (1'b1),
+      .hist_idle        (hist_idle),
       .axi_idle         (axi_idle),
       .irq              (irq)
   );

@@ -113,7 +113,7 @@ def main():
 
     checks_passed = checks_failed = 0
     if args.mode == "ci":
-        for target in ["lint", "elab"]:
+        for target in ["lint", "elab", "formal"]:
             code, output, seconds = make(target)
             print(output[-4000:] if code else "", end="")
             print(f"{'PASS' if code == 0 else 'FAIL'} make {target} ({seconds:.0f} s)")

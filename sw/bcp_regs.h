@@ -16,7 +16,6 @@
 #define BCP_REG_MIN_MOD_SEP            0x02Cu
 #define BCP_REG_E_LO                   0x030u
 #define BCP_REG_E_HI                   0x034u
-/* CAL_* and LUT_* are unmapped until the calibration and LOR units exist */
 #define BCP_REG_CAL_ADDR               0x038u
 #define BCP_REG_CAL_DATA               0x03Cu
 #define BCP_REG_HIST_BASE              0x040u
@@ -124,18 +123,29 @@
 #define BCP_NUM_MODULES                24u
 #define BCP_MODULE_MASK                0x00FFFFFFu
 
-/* CAL_DATA */
+/*
+ * Table windows. CAL_DATA and LUT_DATA reach the entry at CAL_ADDR and
+ * LUT_ADDR, which advance by one after every access and wrap to 0, so a
+ * table is loaded by writing its address once and then every entry in turn.
+ * The tables are accessible in IDLE only and must be loaded after a reset.
+ */
+#define BCP_CAL_ENTRIES                6144u
+#define BCP_LUT_ENTRIES                256u
+
+/* CAL_DATA, entry g = module * 256 + crystal, offset signed in LSB */
 #define BCP_CAL_DATA_GAIN_SHIFT        0u
 #define BCP_CAL_DATA_GAIN_MASK         0x0000FFFFu
 #define BCP_CAL_DATA_OFFSET_SHIFT      16u
 #define BCP_CAL_DATA_OFFSET_MASK       0x03FF0000u
+#define BCP_CAL_DATA_MASK              0x03FFFFFFu
 #define BCP_CAL_GAIN_ONE               0x4000u
 
-/* LUT_DATA */
+/* LUT_DATA, entry ring(first) * 16 + ring(second) */
 #define BCP_LUT_DATA_PLANE_SHIFT       0u
 #define BCP_LUT_DATA_PLANE_MASK        0x0FFu
 #define BCP_LUT_DATA_VALID_SHIFT       8u
 #define BCP_LUT_DATA_VALID_MASK        0x100u
+#define BCP_LUT_DATA_MASK              0x1FFu
 
 /* write ranges, inclusive; a value outside gets PSLVERR */
 #define BCP_LINK_TIMEOUT_MIN           0u
@@ -160,7 +170,7 @@
 #define BCP_NUM_PLANES_MAX             256u
 #define BCP_LUT_ADDR_MIN               0u
 #define BCP_LUT_ADDR_MAX               255u
-#define BCP_LIST_SIZE_MIN              256u
+#define BCP_LIST_SIZE_MIN              256u    /* and above LIST_TAIL */
 
 /* alignment in bytes */
 #define BCP_HIST_BASE_ALIGN            8u

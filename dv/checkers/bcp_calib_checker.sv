@@ -22,7 +22,7 @@ module bcp_calib_checker (
 
   // Five pipeline stages, eight re-sort entries and one cycle of event
   // register can hold singles that are in but not yet counted out.
-  localparam int IN_FLIGHT_MAX = 14;
+  localparam logic [COUNT_W-1:0] IN_FLIGHT_MAX = 14;
 
   logic [ TIME_W-1:0] output_time;
   logic               run_idle;
@@ -67,10 +67,12 @@ module bcp_calib_checker (
     end
   end
 
-  // ordering
+  // Consecutive outputs far apart alias in the modulo compare, so only recent
+  // ones are compared. output_after_last_bound covers the long gaps.
   output_ordered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_valid && m_ready && last_output_seen_reg |-> !earlier(
+    m_valid && m_ready && last_output_seen_reg &&
+        (last_bound_reg - last_output_time_reg < 32'h4000_0000) |-> !earlier(
       output_time, last_output_time_reg
   ));
 
@@ -110,8 +112,7 @@ module bcp_calib_checker (
   // dropped. The events come a cycle after the last single leaves, so the
   // balance is checked on the second closed cycle.
   outcomes_follow_singles :
-  assert property (@(posedge clk) disable iff (!rst_n || run_idle)
-    in_flight <= COUNT_W'(IN_FLIGHT_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n || run_idle) in_flight <= IN_FLIGHT_MAX);
 
   outcomes_balance :
   assert property (@(posedge clk) disable iff (!rst_n || run_idle)

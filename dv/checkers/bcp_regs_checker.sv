@@ -3,14 +3,20 @@
 
 module bcp_regs_checker #(
     parameter int COUNTERS  = 16,
-    parameter int COUNTER_W = 32
+    parameter int COUNTER_W = 32,
+    parameter int MAX_WAITS = 4
 ) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          s_apb_psel,
     input logic                          s_apb_penable,
+    input logic [   `BCP_APB_ADDR_W-1:0] s_apb_paddr,
     input logic                          s_apb_pready,
     input logic                          s_apb_pslverr,
+    input logic                          cal_request,
+    input logic                          cal_done,
+    input logic                          lut_request,
+    input logic                          lut_done,
     input logic [  `BCP_RUN_STATE_W-1:0] state,
     input logic                          run_start,
     input logic                          done,
@@ -25,7 +31,9 @@ module bcp_regs_checker #(
   // largest step of one counter in one cycle, a full SATURATED count
   localparam logic [COUNTER_W-1:0] MAX_STEP = 255;
 
-  logic [`BCP_RUN_STATE_W-1:0] state_last_reg;
+  logic        [`BCP_RUN_STATE_W-1:0] state_last_reg;
+  logic                               table_window;
+  int unsigned                        waits_reg;
 
   // run state
   state_legal :
@@ -72,6 +80,37 @@ module bcp_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_pslverr |-> s_apb_pready && s_apb_psel && s_apb_penable);
 
+  // wait states, only in the access phase of a CAL_DATA or LUT_DATA access
+  assign table_window = ({s_apb_paddr[`BCP_APB_ADDR_W-1:2], 2'b00} == `BCP_REG_CAL_DATA) ||
+      ({s_apb_paddr[`BCP_APB_ADDR_W-1:2], 2'b00} == `BCP_REG_LUT_DATA);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || s_apb_pready) waits_reg <= 0;
+    else waits_reg <= waits_reg + 1;
+  end
+
+  waits_only_for_tables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s_apb_pready |-> s_apb_psel && s_apb_penable && table_window);
+
+  table_waits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_apb_pready |-> waits_reg < MAX_WAITS)
+  else $error("PREADY low for more than %0d cycles", MAX_WAITS);
+
+  // table ports, one request at a time and only in IDLE
+  table_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_request || lut_request |-> state == IDLE);
+
+  table_request_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cal_request && lut_request));
+
+  cal_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_request && !cal_done |=> cal_request);
+
+  lut_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) lut_request && !lut_done |=> lut_request);
+
   // Counters only clear at a run start. Otherwise a counter moves forward by
   // at most one cycle's worth of events, modulo 2^32.
   for (genvar index = 0; index < COUNTERS; index++) begin : gen_counter
@@ -97,8 +136,13 @@ bind bcp_regs bcp_regs_checker regs_checker (
     .rst_n        (rst_n),
     .s_apb_psel   (s_apb_psel),
     .s_apb_penable(s_apb_penable),
+    .s_apb_paddr  (s_apb_paddr),
     .s_apb_pready (s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
+    .cal_request  (cal_request),
+    .cal_done     (cal_done),
+    .lut_request  (lut_request),
+    .lut_done     (lut_done),
     .state        (state_reg),
     .run_start    (run_start),
     .done         (done_reg),

@@ -16,6 +16,7 @@ typedef struct {
   int          crystal;
   int          energy;
   int          xfer;
+  int          merged;
   logic [49:0] time50;
 } bcp_model_single_t;
 
@@ -131,11 +132,21 @@ class bcp_model;
   int          policy = 0;
   int          min_mod_sep = 6;
   bit          list_en = 1'b1;
+  int          e_lo = 0;
+  int          e_hi = 4095;
+
+  // calibration entries {offset, gain} by global crystal; absent ones are unit gain
+  logic [25:0] calibration[int];
 
   // the run
   longint unsigned start_cycle;
   longint unsigned stop_cycle;
   bcp_link_xfer_t  xfers[$];
+
+  // cycles each lane spent waiting with tready low, counted from the start of
+  // the run up to each transfer (key cycle * 32 + lane) and up to the drain
+  longint unsigned waits_at[longint unsigned];
+  longint unsigned waits_at_stop[24];
 
   // results per transfer
   bcp_fate_e fate[$];
@@ -154,6 +165,7 @@ class bcp_model;
   logic [23:0] drop_status;
   logic [23:0] drop_status_free;
   logic [23:0] link_error_status_free;
+  logic [23:0] timeout_status_free;
   int          ambiguous_timeouts;
 
   // stream and coincidences
@@ -162,6 +174,7 @@ class bcp_model;
   bcp_window_t       prompt_windows[$];
   bcp_window_t       delayed_windows[$];
   bcp_token_t        tokens[$];
+  bcp_token_t        pair_tokens[$];
   int                certain_tokens;
 
   int unsigned counter[BCP_COUNTERS];
@@ -190,7 +203,8 @@ class bcp_model;
     return longint'(delay_ofs) * 1024;
   endfunction
 
-  // ordering used by the sorts: 1 xfers by cycle and lane, 2 singles by time and module
+  // ordering used by the sorts: 1 xfers by cycle and lane, 2 singles by time
+  // and module, 3 calibrated singles by time and merge order
   function bit comes_first(int mode, int a, int b);
     if (mode == 1) begin
       if (xfers[a].cycle != xfers[b].cycle) return xfers[a].cycle < xfers[b].cycle;
@@ -198,6 +212,7 @@ class bcp_model;
       return a < b;
     end
     if (stream[a].time_u != stream[b].time_u) return stream[a].time_u < stream[b].time_u;
+    if (mode == 3) return stream[a].merged < stream[b].merged;
     if (stream[a].module_id != stream[b].module_id) return stream[a].module_id < stream[b].module_id;
     return stream[a].xfer < stream[b].xfer;
   endfunction
@@ -240,6 +255,7 @@ class bcp_model;
     prompt_windows.delete();
     delayed_windows.delete();
     tokens.delete();
+    pair_tokens.delete();
     certain_tokens = 0;
     seeded = 0;
     seed_xfer = -1;
@@ -251,6 +267,7 @@ class bcp_model;
     drop_status = '0;
     drop_status_free = '0;
     link_error_status_free = '0;
+    timeout_status_free = '0;
     ambiguous_timeouts = 0;
     foreach (counter[i]) begin
       counter[i] = 0;
@@ -263,6 +280,7 @@ class bcp_model;
     clear_results();
     run_lanes();
     build_stream();
+    calibrate();
     find_repeat_hits();
     open_windows();
     build_tokens();
@@ -273,6 +291,12 @@ class bcp_model;
     longint ticks;
     ticks = (time_u - seed_key_u) >>> 10;
     return seed_coarse + 40'(ticks);
+  endfunction
+
+  function longint unsigned waits_before(longint unsigned cycle, int lane);
+    longint unsigned key;
+    key = cycle * 32 + lane;
+    return waits_at.exists(key) ? waits_at[key] : 0;
   endfunction
 
   // A lane's timer counts microsecond ticks of unknown phase, so a gap is a
@@ -294,6 +318,7 @@ class bcp_model;
     longint      bound_u[24];
     bit          lane_timed_out[24];
     longint unsigned last_kept[24];
+    longint unsigned waited_at_kept[24];
     bit          have_reference;
 
     have_reference = 0;
@@ -302,6 +327,7 @@ class bcp_model;
       bound_u[lane] = 0;
       lane_timed_out[lane] = 0;
       last_kept[lane] = start_cycle;
+      waited_at_kept[lane] = 0;
     end
 
     foreach (xfers[i]) begin
@@ -313,6 +339,7 @@ class bcp_model;
       longint      time_u;
       bcp_fate_e   outcome;
       int          verdict;
+      longint unsigned waited;
 
       lane = xfers[i].lane;
       word = xfers[i].word;
@@ -332,12 +359,20 @@ class bcp_model;
         reference32 = time32;
       end
 
+      // A word inside the uncertain band is judged as if the lane were still
+      // open. That is exact unless the word would be kept.
+      verdict = 0;
+      waited = waits_before(xfers[i].cycle, lane);
       if (!lane_timed_out[lane]) begin
-        verdict = timer_verdict(xfers[i].cycle - last_kept[lane]);
-        if (verdict < 0) ambiguous_timeouts++;
+        verdict = timer_verdict(xfers[i].cycle - last_kept[lane] - (waited - waited_at_kept[lane]));
         if (verdict > 0) begin
           lane_timed_out[lane] = 1;
           timeout_status[lane] = 1'b1;
+        end
+        if (verdict < 0) begin
+          timeout_status_free[lane] = 1'b1;
+          drop_status_free[lane] = 1'b1;
+          link_error_status_free[lane] = 1'b1;
         end
       end
 
@@ -371,25 +406,27 @@ class bcp_model;
         outcome = (kind == BCP_KIND_SINGLE) ? BCP_FATE_STORED : BCP_FATE_HEARTBEAT;
       end else begin
         distance = time32 - 32'(bound_u[lane] + longint'(reference32));
-        if (distance > 32'h8000_0000) begin
-          time_u = bound_u[lane] + longint'(distance) - 64'sh1_0000_0000;
-          outcome = (kind == BCP_KIND_SINGLE) ? BCP_FATE_LATE : BCP_FATE_STALE;
-        end else begin
-          time_u = bound_u[lane] + longint'(distance);
-          if (distance >= 32'h0100_0000 && distance < 32'h8000_0000) outcome = BCP_FATE_RANGE;
-          else if (kind == BCP_KIND_SINGLE) begin
-            outcome = BCP_FATE_STORED;
-            if (time_u - 16777 > bound_u[lane]) bound_u[lane] = time_u - 16777;
-          end else begin
+        if (distance[31]) time_u = bound_u[lane] + longint'(distance) - 64'sh1_0000_0000;
+        else time_u = bound_u[lane] + longint'(distance);
+        if (kind == BCP_KIND_HEARTBEAT) begin
+          if (distance >= 32'h0100_0000) outcome = BCP_FATE_STALE;
+          else begin
             outcome = BCP_FATE_HEARTBEAT;
             bound_u[lane] = time_u;
           end
+        end else if (distance[31]) outcome = BCP_FATE_LATE;
+        else if (distance >= 32'h0100_0000) outcome = BCP_FATE_RANGE;
+        else begin
+          outcome = BCP_FATE_STORED;
+          if (time_u - 16777 > bound_u[lane]) bound_u[lane] = time_u - 16777;
         end
       end
 
       case (outcome)
         BCP_FATE_STORED, BCP_FATE_HEARTBEAT: begin
+          if (verdict < 0) ambiguous_timeouts++;
           last_kept[lane] = xfers[i].cycle;
+          waited_at_kept[lane] = waited;
           if (!seeded || time_u > max_kept_u) max_kept_u = time_u;
           if (!seeded) begin
             seeded = 1;
@@ -403,7 +440,7 @@ class bcp_model;
           drop_status[lane] = 1'b1;
         end
         BCP_FATE_RANGE: begin
-          if (kind == BCP_KIND_SINGLE) counter[BCP_CNT_DROPPED]++;
+          counter[BCP_CNT_DROPPED]++;
           drop_status[lane] = 1'b1;
         end
         default: ;
@@ -417,8 +454,8 @@ class bcp_model;
     for (int lane = 0; lane < 24; lane++) begin
       int verdict;
       if (!module_en[lane] || lane_timed_out[lane]) continue;
-      verdict = timer_verdict(stop_cycle - last_kept[lane]);
-      if (verdict < 0) ambiguous_timeouts++;
+      verdict = timer_verdict(stop_cycle - last_kept[lane] - (waits_at_stop[lane] - waited_at_kept[lane]));
+      if (verdict < 0) timeout_status_free[lane] = 1'b1;
       if (verdict > 0) timeout_status[lane] = 1'b1;
     end
   endfunction
@@ -440,7 +477,37 @@ class bcp_model;
     stream = kept;
     foreach (stream[i]) index.push_back(i);
     index = merge_sort(index, 2);
-    foreach (index[i]) stream[i] = kept[index[i]];
+    foreach (index[i]) begin
+      stream[i] = kept[index[i]];
+      stream[i].merged = i;
+    end
+  endfunction
+
+  // Gain and energy window, then the offset. With no forced re-sort release
+  // the calibrated stream is the merged one re-sorted by time.
+  function void calibrate();
+    bcp_model_single_t accepted[$];
+    int index[$];
+    foreach (stream[i]) begin
+      bcp_model_single_t single;
+      logic [25:0] entry;
+      longint unsigned energy;
+      single = stream[i];
+      entry = calibration.exists(global_crystal(i)) ? calibration[global_crystal(i)] : 26'h4000;
+      energy = (longint'(single.energy) * entry[15:0]) >> 14;
+      if (energy > 4095) energy = 4095;
+      if (energy < e_lo || energy > e_hi) begin
+        counter[BCP_CNT_REJECTED]++;
+        continue;
+      end
+      single.energy = int'(energy);
+      single.time_u += longint'($signed(entry[25:16]));
+      accepted.push_back(single);
+    end
+    stream = accepted;
+    foreach (stream[i]) index.push_back(i);
+    index = merge_sort(index, 3);
+    foreach (index[i]) stream[i] = accepted[index[i]];
     counter[BCP_CNT_ACCEPTED] = stream.size();
   endfunction
 
@@ -612,7 +679,7 @@ class bcp_model;
       for (longint k = 0; ; k++) begin
         bcp_token_t token;
         token.key = seed_key_u + k * 64000 * 1024;
-        if (token.key + coinc_win >= max_kept_u) break;
+        if (token.key + coinc_win >= max_kept_u + 512) break;
         token.kind = BCP_TOKEN_MARK;
         token.opener = -1;
         token.follower = int'(k);
@@ -643,6 +710,8 @@ class bcp_model;
     end
 
     foreach (tokens[i]) if (!tokens[i].optional) certain_tokens = i + 1;
+    // the histogram takes the pairs whether or not the list is on
+    foreach (tokens[i]) if (tokens[i].kind != BCP_TOKEN_MARK) pair_tokens.push_back(tokens[i]);
     if (!list_en) tokens.delete();
   endfunction
 
@@ -716,6 +785,16 @@ class bcp_model;
 
 endclass
 
+// a histogram bin worked out by hand
+typedef struct {
+  int set;
+  int plane;
+  int view;
+  int radial;
+  int tof;
+  int value;
+} bcp_case_bin_t;
+
 // A hand-worked case: settings, link words at cycle offsets from RUN = 1, and
 // the list words and counters worked out by hand.
 class bcp_case;
@@ -727,6 +806,9 @@ class bcp_case;
   bit             expected_optional[$];
   int unsigned    expected_counter[string];
   logic [31:0]    expected_status[string];
+  logic [25:0]    calibration[int];
+  logic [8:0]     plane_lut[int];
+  bcp_case_bin_t  hand_bins[$];
   int             errors;
 
   function new(string name);
@@ -841,6 +923,23 @@ class bcp_case;
         if (count != 2) return 0;
         settings[field[0]] = field[1];
       end
+      "cal": begin
+        logic [15:0] gain;
+        int offset;
+        if (count != 4) return 0;
+        gain = 16'(field[2].atohex());
+        offset = field[3].atoi();
+        calibration[field[0].atoi() * 256 + field[1].atoi()] = {10'(offset), gain};
+      end
+      "lut": begin
+        if (count != 3) return 0;
+        plane_lut[field[0].atoi()] = {field[2].atoi() != 0, 8'(field[1].atoi())};
+      end
+      "bin": begin
+        if (count != 6) return 0;
+        hand_bins.push_back('{field[0].atoi(), field[1].atoi(), field[2].atoi(), field[3].atoi(),
+                         field[4].atoi(), field[5].atoi()});
+      end
       "stop": begin
         if (count != 1) return 0;
         stop_offset = field[0].atoi();
@@ -904,6 +1003,9 @@ class bcp_case;
     if (settings.exists("DELAY_OFS")) model.delay_ofs = settings["DELAY_OFS"].atoi();
     if (settings.exists("POLICY")) model.policy = settings["POLICY"].atoi();
     if (settings.exists("MIN_MOD_SEP")) model.min_mod_sep = settings["MIN_MOD_SEP"].atoi();
+    if (settings.exists("E_LO")) model.e_lo = settings["E_LO"].atoi();
+    if (settings.exists("E_HI")) model.e_hi = settings["E_HI"].atoi();
+    model.calibration = calibration;
   endfunction
 
   // the model against the hand-worked expectations, with transfers at their offsets

@@ -9,6 +9,9 @@ class bcp_run_settings;
   bit          list_en = 1;
   logic [31:0] list_base = 32'h0001_0000;
   logic [31:0] list_size = 32'd4096;
+  int unsigned e_lo = 0;
+  int unsigned e_hi = 4095;
+  logic [25:0] calibration[int];
 
   function void apply(bcp_model model);
     model.module_en = module_en;
@@ -18,6 +21,9 @@ class bcp_run_settings;
     model.policy = policy;
     model.min_mod_sep = min_mod_sep;
     model.list_en = list_en;
+    model.e_lo = e_lo;
+    model.e_hi = e_hi;
+    model.calibration = calibration;
   endfunction
 
   function void take(const ref string settings[string]);
@@ -27,6 +33,8 @@ class bcp_run_settings;
     if (settings.exists("DELAY_OFS")) delay_ofs = settings["DELAY_OFS"].atoi();
     if (settings.exists("POLICY")) policy = settings["POLICY"].atoi();
     if (settings.exists("MIN_MOD_SEP")) min_mod_sep = settings["MIN_MOD_SEP"].atoi();
+    if (settings.exists("E_LO")) e_lo = settings["E_LO"].atoi();
+    if (settings.exists("E_HI")) e_hi = settings["E_HI"].atoi();
   endfunction
 endclass
 
@@ -36,6 +44,7 @@ class bcp_scoreboard;
   bcp_env          env;
   bcp_model        model;
   bcp_run_settings settings;
+  bcp_hist_scoreboard hist;
   string           name = "scoreboard";
 
   // software knobs
@@ -51,6 +60,10 @@ class bcp_scoreboard;
   int unsigned max_unread;
   bit          full_seen;
 
+  // the calibration SRAM as written, undefined after reset
+  bit          calibration_loaded = 0;
+  logic [25:0] sram[24 * 256];
+
   // expectations a test can relax
   bit expect_no_overflow = 1;
   bit check_status_bits = 1;
@@ -64,6 +77,10 @@ class bcp_scoreboard;
   int unsigned mark_words;
   logic [31:0] counter_value[BCP_COUNTERS];
 
+  protected longint unsigned waits[24];
+  protected longint unsigned waits_at[longint unsigned];
+  protected longint unsigned waits_at_stop[24];
+  protected bit   watching;
   protected bit   servicing;
   protected bit   service_stopped;
   protected int   beats_seen;
@@ -75,6 +92,7 @@ class bcp_scoreboard;
     this.env = env;
     model = new();
     settings = new();
+    hist = new(env);
   endfunction
 
   function void error(string message);
@@ -83,7 +101,8 @@ class bcp_scoreboard;
   endfunction
 
   // after a reset every register is back at its reset value
-  function void forget_ring();
+  function void forget_state();
+    calibration_loaded = 0;
     tail = 0;
     head = 0;
     unread.delete();
@@ -100,8 +119,34 @@ class bcp_scoreboard;
     if (slverr) error($sformatf("read of %h got PSLVERR", addr));
   endtask
 
+  // The whole table after a reset, since its contents are then undefined,
+  // and later only the entries that change.
+  task load_calibration();
+    logic [25:0] wanted;
+    if (!calibration_loaded) begin
+      write(BCP_REG_CAL_ADDR, 0);
+      for (int crystal = 0; crystal < 24 * 256; crystal++) begin
+        wanted = settings.calibration.exists(crystal) ? settings.calibration[crystal] : 26'h4000;
+        write(BCP_REG_CAL_DATA, 32'(wanted));
+        sram[crystal] = wanted;
+      end
+      calibration_loaded = 1;
+      return;
+    end
+    for (int crystal = 0; crystal < 24 * 256; crystal++) begin
+      wanted = settings.calibration.exists(crystal) ? settings.calibration[crystal] : 26'h4000;
+      if (sram[crystal] == wanted) continue;
+      write(BCP_REG_CAL_ADDR, crystal);
+      write(BCP_REG_CAL_DATA, 32'(wanted));
+      sram[crystal] = wanted;
+    end
+  endtask
+
   task load_settings();
-    write(BCP_REG_CONFIG, {31'd0, settings.list_en});
+    load_calibration();
+    write(BCP_REG_E_LO, settings.e_lo);
+    write(BCP_REG_E_HI, settings.e_hi);
+    write(BCP_REG_CONFIG, {29'd0, hist.model.separate, hist.model.enabled, settings.list_en});
     write(BCP_REG_MODULE_EN, 32'(settings.module_en));
     write(BCP_REG_LINK_TIMEOUT, settings.link_timeout);
     write(BCP_REG_COINC_WIN, settings.coinc_win);
@@ -118,6 +163,7 @@ class bcp_scoreboard;
     write(BCP_REG_LIST_SIZE, settings.list_size);
     env.dram.clear_regions();
     env.dram.add_region("list", settings.list_base, settings.list_size);
+    hist.load();
   endtask
 
   // RUN = 1 with software reading the ring alongside
@@ -130,6 +176,14 @@ class bcp_scoreboard;
     max_unread = 0;
     full_seen = 0;
     env.start_run();
+    foreach (waits[lane]) waits[lane] = 0;
+    waits_at.delete();
+    if (!watching) begin
+      watching = 1;
+      fork
+        watch_waits();
+      join_none
+    end
     servicing = 1;
     service_stopped = 0;
     fork
@@ -143,9 +197,32 @@ class bcp_scoreboard;
     wait (service_stopped);
   endtask
 
+  // The link timer holds while a word waits, which the transfers alone do not
+  // show, so waits are counted per lane.
+  protected task watch_waits();
+    forever begin
+      logic [BCP_LANES-1:0] valid;
+      logic [BCP_LANES-1:0] ready;
+      longint unsigned cycle;
+      @(env.bus.cb);
+      valid = env.bus.cb.tvalid;
+      ready = env.bus.cb.tready;
+      cycle = bcp_cycle();
+      for (int lane = 0; lane < BCP_LANES; lane++) begin
+        if (valid[lane] && ready[lane]) waits_at[cycle * 32 + lane] = waits[lane];
+        if (valid[lane] && !ready[lane]) waits[lane]++;
+      end
+    end
+  endtask
+
+  function void note_stop();
+    waits_at_stop = waits;
+  endfunction
+
   // RUN = 0, then DONE, then the last words
   task finish_run(longint unsigned max_cycles = 400_000);
     env.stop_run();
+    note_stop();
     env.wait_done(max_cycles);
     finish_drained();
   endtask
@@ -218,15 +295,19 @@ class bcp_scoreboard;
     end
     settings.apply(model);
     model.set_run(run.xfers, run.start_cycle, run.stop_cycle);
+    model.waits_at = waits_at;
+    model.waits_at_stop = waits_at_stop;
     model.predict();
+    hist.predict(model);
     if (model.ambiguous_timeouts != 0)
-      error($sformatf("%0d link gaps lie where a timeout may or may not happen; the stimulus is ambiguous",
+      error($sformatf("%0d kept words came where a timeout may or may not have happened; the stimulus is ambiguous",
                       model.ambiguous_timeouts));
     take_beats();
     if (unread.size() != 0) error($sformatf("%0d list words written after LIST_HEAD", unread.size()));
     compare_list();
     check_gates();
     check_registers();
+    hist.check();
     bcp_info(name, $sformatf(
              "%s: %0d transfers, %0d singles, %0d words (%0d events, %0d marks, %0d gates, %0d markers for %0d lost), most unread %0d",
              label, model.xfers.size(), model.stream.size(), observed.size(), event_words,
@@ -333,6 +414,7 @@ class bcp_scoreboard;
       longint lower;
       longint upper;
       longint gate_time;
+      logic [39:0] lead;
       bcp_gate_edge_t edge_record;
       index = int'(gates[g][41:40]);
       if (gates[g][60:43] != 0) error($sformatf("gate word %h has unused bits set", gates[g]));
@@ -351,6 +433,10 @@ class bcp_scoreboard;
                         bcp_word_text(gates[g]), edge_record.cycle));
       if (gate_time > upper)
         error($sformatf("gate word %s for the edge at cycle %0d lies after every time sent by then",
+                        bcp_word_text(gates[g]), edge_record.cycle));
+      lead = gates[g][39:0] - 40'(env.time_base + edge_record.cycle + 4);
+      if (!lead[39] && lead != 0)
+        error($sformatf("gate word %s for the edge at cycle %0d leads the detectors' clock",
                         bcp_word_text(gates[g]), edge_record.cycle));
       if (seen[index] != 0 && gate_time < last_time[index])
         error($sformatf("gate word %s goes back in time on its input", bcp_word_text(gates[g])));
@@ -396,13 +482,14 @@ class bcp_scoreboard;
 
     if (!check_status_bits) return;
     read(BCP_REG_TIMEOUT_STATUS, value);
-    if (value != 32'(model.timeout_status))
+    if ((value & ~32'(model.timeout_status_free)) != 32'(model.timeout_status & ~model.timeout_status_free))
       error($sformatf("TIMEOUT_STATUS %h, expected %h", value, model.timeout_status));
     read(BCP_REG_LINK_ERROR_STATUS, value);
-    if ((value & ~32'(model.link_error_status_free)) != 32'(model.link_error_status))
+    if ((value & ~32'(model.link_error_status_free)) !=
+        32'(model.link_error_status & ~model.link_error_status_free))
       error($sformatf("LINK_ERROR_STATUS %h, expected %h", value, model.link_error_status));
     read(BCP_REG_DROP_STATUS, value);
-    if ((value & ~32'(model.drop_status_free)) != 32'(model.drop_status))
+    if ((value & ~32'(model.drop_status_free)) != 32'(model.drop_status & ~model.drop_status_free))
       error($sformatf("DROP_STATUS %h, expected %h", value, model.drop_status));
   endtask
 

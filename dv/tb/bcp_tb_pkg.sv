@@ -26,8 +26,11 @@ package bcp_tb_pkg;
   `include "bcp_singles_gen.svh"
   `include "bcp_env.svh"
   `include "bcp_model.svh"
+  `include "bcp_hist_model.svh"
   `include "bcp_scoreboard.svh"
   `include "../tests/bcp_tests.svh"
+  `include "../tests/bcp_release_tests.svh"
+  `include "../tests/bcp_hist_tests.svh"
   `include "bcp_tests.svh"
 
 endpackage

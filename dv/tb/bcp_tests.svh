@@ -79,6 +79,11 @@ function automatic bcp_base_test bcp_create_test(string name, bcp_env env);
       bcp_test_tb_links_idle test = new(env);
       return test;
     end
-    default: return bcp_create_scored_test(name, env);
+    default: begin
+      bcp_base_test test;
+      test = bcp_create_scored_test(name, env);
+      if (test == null) test = bcp_create_hist_test(name, env);
+      return test;
+    end
   endcase
 endfunction

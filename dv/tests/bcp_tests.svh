@@ -27,9 +27,22 @@ class bcp_scored_test extends bcp_base_test;
     end
   endfunction
 
+  function void restore_links(const ref bcp_link_model saved[BCP_LANES]);
+    foreach (env.links[i]) begin
+      env.links[i].heartbeat_period = saved[i].heartbeat_period;
+      env.links[i].disorder_max = saved[i].disorder_max;
+      env.links[i].heartbeat_margin = saved[i].heartbeat_margin;
+    end
+  endfunction
+
   task play_case(bcp_case stimulus, bit check_hand = 1, longint unsigned drain_budget = 200_000);
     longint unsigned origin;
     logic [49:0] first;
+    bcp_run_settings saved_settings;
+    bcp_link_model saved_links[BCP_LANES];
+
+    saved_settings = new sb.settings;
+    foreach (saved_links[i]) saved_links[i] = new env.links[i];
 
     // earlier traffic must not reach this run
     quiet_links();
@@ -37,6 +50,7 @@ class bcp_scored_test extends bcp_base_test;
     env.wait_cycles(40);
 
     sb.settings.take(stimulus.settings);
+    sb.settings.calibration = stimulus.calibration;
     sb.load_settings();
     sb.start_run();
 
@@ -56,6 +70,8 @@ class bcp_scored_test extends bcp_base_test;
     foreach (env.links[i])
       if (env.links[i].lost_other != 0) bcp_error(name, {"case words lost: ", env.links[i].summary()});
     if (check_hand) compare_hand(stimulus);
+    sb.settings = saved_settings;
+    restore_links(saved_links);
   endtask
 
   // Event words and counters of the model against the hand-worked case. Marks
@@ -90,14 +106,36 @@ class bcp_scored_test extends bcp_base_test;
     end
   endtask
 
-  // generator traffic on the enabled lanes for a span of cycles from now
+  // Generator traffic for a span of cycles from now. Every link sends, so the
+  // block must discard the words of modules left out of MODULE_EN.
   function void start_traffic(longint unsigned cycles);
     longint unsigned now;
     now = bcp_cycle();
     env.gen.build_span(now + 1, now + cycles);
     env.load_links();
-    env.enable_links(sb.settings.module_en);
+    env.enable_links();
   endfunction
+
+  // Generated singles reshaped before they reach the links: times rounded
+  // down to a grid gives many equal times, and a crystal mask many repeat hits.
+  task shaped_run(longint unsigned cycles, int unsigned grid, logic [7:0] crystal_mask,
+                  string label);
+    longint unsigned now;
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+    env.gen.build_span(now + 1, now + cycles);
+    foreach (env.gen.singles[m])
+      foreach (env.gen.singles[m][i]) begin
+        env.gen.singles[m][i].time50 = env.gen.singles[m][i].time50 / grid * grid;
+        env.gen.singles[m][i].crystal &= crystal_mask;
+      end
+    env.load_links();
+    env.enable_links();
+    env.wait_cycle(now + cycles + 64);
+    sb.finish_run();
+    sb.check_run(label);
+  endtask
 
   task random_traffic(longint unsigned cycles);
     longint unsigned now;
@@ -152,7 +190,7 @@ endclass
 class bcp_test_prompts_rand extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "prompts_rand");
-    cycle_budget = 60_000;
+    cycle_budget = 85_000;
   endfunction
 
   function void configure();
@@ -163,10 +201,15 @@ class bcp_test_prompts_rand extends bcp_scored_test;
 
   task body();
     longint unsigned now;
+    sb.load_settings();
+    sb.start_run();
     now = bcp_cycle();
     env.gate.add_pulses(0, now + 1_000, 3_000, 400, 5);
     env.gate.add_pulses(2, now + 2_500, 7_000, 1_000, 2);
-    scored_random_run(20_000);
+    random_traffic(20_000);
+    env.wait_cycles(64);
+    sb.finish_run();
+    sb.check_run("run");
     if (sb.gate_words != 14) bcp_error(name, $sformatf("%0d gate words, expected 14", sb.gate_words));
   endtask
 endclass
@@ -174,7 +217,7 @@ endclass
 class bcp_test_window_edge extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "window_edge");
-    cycle_budget = 20_000;
+    cycle_budget = 45_000;
   endfunction
 
   task body();
@@ -185,7 +228,7 @@ endclass
 class bcp_test_coarse_wrap extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "coarse_wrap");
-    cycle_budget = 20_000;
+    cycle_budget = 45_000;
   endfunction
 
   task body();
@@ -196,29 +239,48 @@ endclass
 class bcp_test_same_crystal extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "same_crystal");
-    cycle_budget = 20_000;
+    cycle_budget = 45_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 16.0e6;
+    env.gen.multiple_percent = 30;
+    sb.expect_no_overflow = 0;
   endfunction
 
   task body();
     play_cases('{"same_crystal"});
+    shaped_run(6_000, 1, 8'h03, "four crystals a module");
+    sb.settings.policy = 1;
+    shaped_run(4_000, 64, 8'h01, "two crystals a module, KILL_MULTIPLES");
+    sb.settings.policy = 2;
+    shaped_run(4_000, 64, 8'h01, "two crystals a module, MAX_ENERGY");
   endtask
 endclass
 
 class bcp_test_equal_times extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "equal_times");
-    cycle_budget = 20_000;
+    cycle_budget = 45_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 12.0e6;
+    sb.expect_no_overflow = 0;
   endfunction
 
   task body();
     play_cases('{"equal_times", "basic_pair", "ingress"});
+    shaped_run(6_000, 512, 8'hFF, "times on a 512 LSB grid");
   endtask
 endclass
 
 class bcp_test_policy_triple extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "policy_triple");
-    cycle_budget = 30_000;
+    cycle_budget = 55_000;
   endfunction
 
   task body();
@@ -229,7 +291,7 @@ endclass
 class bcp_test_policy_followers extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "policy_followers");
-    cycle_budget = 40_000;
+    cycle_budget = 65_000;
   endfunction
 
   task body();
@@ -249,7 +311,7 @@ endclass
 class bcp_test_drain_burst extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "drain_burst");
-    cycle_budget = 40_000;
+    cycle_budget = 65_000;
   endfunction
 
   // the bursts can force a sorter release, which is harmless while the list matches
@@ -267,9 +329,7 @@ class bcp_test_drain_burst extends bcp_scored_test;
     env.gen.add_burst(3, now + 3_000, now + 9_000, 6.0e6);
     env.gen.add_burst(11, now + 3_500, now + 9_000, 5.0e6);
     env.gen.add_burst(19, now + 3_800, now + 9_000, 6.0e6);
-    env.gen.build_span(now + 1, now + 9_000);
-    env.load_links();
-    env.enable_links(sb.settings.module_en);
+    start_traffic(9_000);
 
     // RUN = 0 well inside the bursts
     env.wait_cycle(now + 5_000);
@@ -287,7 +347,7 @@ endclass
 class bcp_test_reset_mid extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "reset_mid");
-    cycle_budget = 60_000;
+    cycle_budget = 110_000;
   endfunction
 
   function void configure();
@@ -323,7 +383,7 @@ class bcp_test_reset_mid extends bcp_scored_test;
     foreach (env.links[i])
       env.links[i].add_word(bcp_cycle() + 2, bcp_heartbeat_word(50'((env.time_base + bcp_cycle()) << 10)));
     repeat (5) @(env.sys.cb);
-    sb.forget_ring();
+    sb.forget_state();
 
     // the read's setup phase falls on the first edge after reset
     completed = 0;
@@ -368,7 +428,7 @@ class bcp_test_axi_backpressure extends bcp_scored_test;
 
   function new(bcp_env env);
     super.new(env, "axi_backpressure");
-    cycle_budget = 60_000;
+    cycle_budget = 85_000;
   endfunction
 
   function void configure();
@@ -408,7 +468,7 @@ endclass
 class bcp_test_ring_wrap extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "ring_wrap");
-    cycle_budget = 80_000;
+    cycle_budget = 160_000;
   endfunction
 
   function void configure();
@@ -417,20 +477,23 @@ class bcp_test_ring_wrap extends bcp_scored_test;
     sb.tail_interval = 16;
   endfunction
 
-  task body();
+  // runs of random length until two of them start off a boundary in the last block
+  task rings(logic [31:0] base, logic [31:0] size, int first);
     int unsigned odd_starts;
+    sb.settings.list_base = base;
+    sb.settings.list_size = size;
     odd_starts = 0;
-    sb.settings.list_base = 32'h0000_3F00;
-    sb.settings.list_size = 256;
-    for (int run = 0; run < 7; run++) begin
-      if (run == 4) begin
-        sb.settings.list_base = 32'h0000_0F80;
-        sb.settings.list_size = 384;
-      end
-      if (sb.tail[6:0] != 0 && sb.tail >= sb.settings.list_size - 128) odd_starts++;
-      scored_random_run(800 + $urandom_range(900, 0), $sformatf("run %0d from %h", run, sb.tail));
+    for (int run = first; run < first + 16 && odd_starts < 2; run++) begin
+      if (sb.tail[6:0] != 0 && sb.tail >= size - 128) odd_starts++;
+      scored_random_run(300 + $urandom_range(2_500, 0), $sformatf("run %0d from %h", run, sb.tail));
     end
-    if (odd_starts == 0) bcp_error(name, "no run started off a 128-byte boundary in the last block");
+    if (odd_starts == 0)
+      bcp_error(name, $sformatf("no run in the ring at %h started off a 128-byte boundary in its last block", base));
+  endtask
+
+  task body();
+    rings(32'h0000_3F00, 256, 0);
+    rings(32'h0000_0F80, 384, 20);
   endtask
 endclass
 
@@ -443,7 +506,7 @@ class bcp_test_run_control extends bcp_scored_test;
 
   function new(bcp_env env);
     super.new(env, "run_control");
-    cycle_budget = 80_000;
+    cycle_budget = 105_000;
   endfunction
 
   function void configure();
@@ -451,8 +514,10 @@ class bcp_test_run_control extends bcp_scored_test;
     env.gen.singles_rate = 10.0e6;
   endfunction
 
+  // RUN reads 1 only while running
   task expect_state(logic [1:0] state, bit done);
     env.read_expect(BCP_REG_STATUS, {29'd0, done, state}, 32'h7);
+    env.read_expect(BCP_REG_RUN, {31'd0, state == `BCP_STATE_RUNNING});
   endtask
 
   // an idle-only write while the block is busy: PSLVERR and no change
@@ -464,7 +529,8 @@ class bcp_test_run_control extends bcp_scored_test;
              '{BCP_REG_HIST_BASE, 32'h100}, '{BCP_REG_RADIAL_BINS, 32'd100},
              '{BCP_REG_TOF_BINS, 32'd4}, '{BCP_REG_TOF_BIN_W, 32'd50},
              '{BCP_REG_NUM_PLANES, 32'd2}, '{BCP_REG_LIST_BASE, 32'h80},
-             '{BCP_REG_LIST_SIZE, 32'd8192}};
+             '{BCP_REG_LIST_SIZE, 32'd8192}, '{BCP_REG_CAL_ADDR, 32'd17},
+             '{BCP_REG_LUT_ADDR, 32'd3}};
     foreach (regs[i]) begin
       logic [31:0] before_value;
       logic [31:0] status;
@@ -493,7 +559,8 @@ class bcp_test_run_control extends bcp_scored_test;
             '{BCP_REG_NUM_PLANES, 32'd257}, '{BCP_REG_HIST_BASE, 32'h4},
             '{BCP_REG_LIST_BASE, 32'h40}, '{BCP_REG_LIST_SIZE, 32'd128},
             '{BCP_REG_LIST_SIZE, 32'd300}, '{BCP_REG_LIST_TAIL, 32'd4},
-            '{BCP_REG_LIST_TAIL, 32'd4096}};
+            '{BCP_REG_LIST_TAIL, 32'd4096}, '{BCP_REG_CAL_ADDR, 32'd6144},
+            '{BCP_REG_LUT_ADDR, 32'd256}};
     foreach (bad[i]) begin
       logic [31:0] before_value;
       bit slverr;
@@ -508,13 +575,20 @@ class bcp_test_run_control extends bcp_scored_test;
     env.read_expect(BCP_REG_LIST_SIZE, 32'd4096);
     env.write_expect(BCP_REG_LIST_BASE, 32'hFFFF_E000, 0);
     env.write_expect(BCP_REG_LIST_SIZE, 32'd8192, 0);
+    env.write_expect(BCP_REG_LIST_BASE, 32'hFFFF_F000, 1);
+    env.read_expect(BCP_REG_LIST_BASE, 32'hFFFF_E000);
+
+    // LIST_SIZE must stay above LIST_TAIL
+    env.write_expect(BCP_REG_LIST_TAIL, 32'h800);
+    env.write_expect(BCP_REG_LIST_SIZE, 32'h800, 1);
+    env.write_expect(BCP_REG_LIST_SIZE, 32'h880);
+    env.write_expect(BCP_REG_LIST_TAIL, 32'h0);
   endtask
 
   task unmapped_and_read_only();
     logic [11:0] holes[$];
     logic [11:0] read_only[$];
-    holes = '{12'h05C, 12'h074, 12'h078, 12'h07C, 12'h08C, 12'h0FC, 12'h140, 12'hFFC,
-              BCP_REG_CAL_ADDR, BCP_REG_CAL_DATA, BCP_REG_LUT_ADDR, BCP_REG_LUT_DATA};
+    holes = '{12'h05C, 12'h074, 12'h078, 12'h07C, 12'h08C, 12'h0FC, 12'h140, 12'hFFC};
     read_only = '{BCP_REG_ID, BCP_REG_STATUS, BCP_REG_LIST_HEAD, BCP_REG_TIMEOUT_STATUS,
                   BCP_REG_LINK_ERROR_STATUS, BCP_REG_DROP_STATUS, BCP_REG_SINGLES_IN,
                   BCP_REG_PROMPTS, BCP_REG_BUS_ERRORS};
@@ -560,6 +634,7 @@ class bcp_test_run_control extends bcp_scored_test;
     sb.paused = 1;
     env.wait_cycles(3_000);
     env.stop_run();
+    sb.note_stop();
     expect_state(`BCP_STATE_DRAINING, 0);
     env.write_expect(BCP_REG_RUN, 32'd1, 1);
     expect_state(`BCP_STATE_DRAINING, 0);
@@ -590,7 +665,7 @@ endclass
 class bcp_test_ring_full_drain extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "ring_full_drain");
-    cycle_budget = 80_000;
+    cycle_budget = 105_000;
   endfunction
 
   function void configure();
@@ -612,6 +687,7 @@ class bcp_test_ring_full_drain extends bcp_scored_test;
     sb.paused = 1;
     env.wait_cycle(now + 12_064);
     env.stop_run();
+    sb.note_stop();
     env.wait_cycles(2_000);
     env.read_expect(BCP_REG_STATUS, {29'd0, 1'b0, `BCP_STATE_DRAINING}, 32'h7);
     sb.paused = 0;
@@ -645,7 +721,7 @@ endclass
 class bcp_test_merge_stall_2us extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "merge_stall_2us");
-    cycle_budget = 20_000;
+    cycle_budget = 45_000;
   endfunction
 
   task body();
@@ -673,7 +749,7 @@ endclass
 class bcp_test_ring_exactly_full extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "ring_exactly_full");
-    cycle_budget = 60_000;
+    cycle_budget = 85_000;
   endfunction
 
   function void configure();
@@ -731,7 +807,7 @@ endclass
 class bcp_test_closed_lane_silent_neighbour extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "closed_lane_silent_neighbour");
-    cycle_budget = 40_000;
+    cycle_budget = 65_000;
   endfunction
 
   function void configure();
@@ -765,7 +841,7 @@ endclass
 class bcp_test_link_timeout_limit extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "link_timeout_limit");
-    cycle_budget = 40_000;
+    cycle_budget = 65_000;
   endfunction
 
   function void configure();
@@ -807,13 +883,17 @@ endclass
 class bcp_test_opener_gap_40ms extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "opener_gap_40ms");
-    cycle_budget = 40_000;
+    cycle_budget = 65_000;
   endfunction
 
   task body();
     bcp_case gap;
     longint unsigned coarse;
     longint unsigned offset;
+    int unsigned steps;
+
+    // 160 steps of 16,000 ticks make the 40 ms
+    if (!$value$plusargs("GAP_STEPS=%d", steps)) steps = 160;
     gap = new("opener_gap_40ms");
     gap.settings["MODULE_EN"] = "001001";
     gap.settings["POLICY"] = "1";
@@ -829,7 +909,7 @@ class bcp_test_opener_gap_40ms extends bcp_scored_test;
       gap.add_single(offset, 0, 50'(pair_time), pair, 400 + pair);
       gap.add_single(offset, 12, 50'(pair_time + 50 + pair), pair, 450 + pair);
       gap.add_expected_event(bcp_pair_word(0, pair, 12 * 256 + pair, 50 + pair, 400 + pair, 450 + pair));
-      for (int step = 0; step < 160; step++) begin
+      for (int step = 0; step < steps; step++) begin
         coarse += 16_000;
         offset += 2;
         gap.add_heartbeat(offset, 0, 50'(coarse << 10));
@@ -840,6 +920,111 @@ class bcp_test_opener_gap_40ms extends bcp_scored_test;
     play_case(gap);
     if (sb.counter_value[BCP_CNT_PROMPTS] != 4)
       bcp_error(name, $sformatf("PROMPTS %0d, expected 4", sb.counter_value[BCP_CNT_PROMPTS]));
+  endtask
+endclass
+
+// Random settings for every run: policy, window, delay, separation, rate and
+// a few disabled modules.
+class bcp_test_settings_rand extends bcp_scored_test;
+  function new(bcp_env env);
+    super.new(env, "settings_rand");
+    cycle_budget = 105_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    sb.expect_no_overflow = 0;
+  endfunction
+
+  task body();
+    for (int run = 0; run < 4; run++) begin
+      sb.settings.policy = $urandom_range(2, 0);
+      sb.settings.coinc_win = bcp_chance(30) ? $urandom_range(1048, 1000) : $urandom_range(600, 1);
+      sb.settings.delay_ofs = $urandom_range(128, 2);
+      sb.settings.min_mod_sep = $urandom_range(12, 0);
+      sb.settings.module_en = 24'hFF_FFFF;
+      repeat ($urandom_range(3, 0)) sb.settings.module_en[$urandom_range(23, 0)] = 1'b0;
+      sb.settings.link_timeout = bcp_chance(50) ? 0 : 100;
+      env.gen.singles_rate = 1.0e6 * $urandom_range(16, 4);
+      env.gen.multiple_percent = $urandom_range(30, 0);
+      env.gen.multiple_window = real'(sb.settings.coinc_win);
+      scored_random_run(6_000, $sformatf(
+                        "run %0d: policy %0d W %0d D %0d sep %0d modules %h rate %0.0f",
+                        run, sb.settings.policy, sb.settings.coinc_win, sb.settings.delay_ofs,
+                        sb.settings.min_mod_sep, sb.settings.module_en, env.gen.singles_rate));
+    end
+  endtask
+endclass
+
+// Clock jumps and link errors on a few modules: late singles, range errors,
+// a timeout after a 2 ms jump, and a lane that runs 30 us ahead.
+class bcp_test_ingress_faults extends bcp_scored_test;
+  function new(bcp_env env);
+    super.new(env, "ingress_faults");
+    cycle_budget = 65_000;
+  endfunction
+
+  // the lane 30 us ahead waits on its link, so its buffer can overflow
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 8.0e6;
+    env.allow_lost_singles = 1;
+    sb.settings.link_timeout = 20;
+  endfunction
+
+  task body();
+    longint unsigned now;
+    bcp_single_t late;
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+    env.links[2].add_clock_jump(now + 3_000, 64'sd131_072_000);
+    env.links[7].add_clock_jump(now + 2_000, -64'sd327_680);
+    env.links[13].add_clock_jump(now + 2_500, 64'sd1_966_080);
+    late.time50 = 50'((env.time_base + now + 1_000) * BCP_FINE_PER_TICK - 100_000);
+    late.module_id = 5'd7;
+    late.crystal = 8'd5;
+    late.energy = 12'd1000;
+    env.links[7].add_word(now + 1_000, bcp_single_word(late));
+    for (int k = 0; k < 4; k++) begin
+      env.links[4].add_error_word(now + 1_000 + 1_500 * k);
+      env.links[19].add_error_word(now + 1_700 + 900 * k, BCP_KIND_ERROR_B);
+    end
+    random_traffic(8_000);
+    env.wait_cycles(64);
+    sb.finish_run();
+    sb.check_run("faults");
+    if (!sb.model.timeout_status[2]) bcp_error(name, "lane 2 was not predicted to time out");
+    if (sb.model.drop_status[7] !== 1'b1) bcp_error(name, "lane 7 was not predicted to drop a late single");
+    if (sb.model.link_error_status != 24'h08_0010) bcp_error(name, "link errors not predicted on lanes 4 and 19");
+  endtask
+endclass
+
+// Gains, offsets and the energy window, by hand and then at random.
+class bcp_test_calibration extends bcp_scored_test;
+  function new(bcp_env env);
+    super.new(env, "calibration");
+    cycle_budget = 80_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 6.0e6;
+  endfunction
+
+  task body();
+    play_cases('{"calibration"});
+    for (int crystal = 0; crystal < 24 * 256; crystal++) begin
+      logic [15:0] gain;
+      int offset;
+      gain = 16'($urandom_range(16'h5000, 16'h3000));
+      offset = $urandom_range(800, 0) - 400;
+      sb.settings.calibration[crystal] = {10'(offset), gain};
+    end
+    sb.settings.e_lo = 400;
+    sb.settings.e_hi = 3500;
+    scored_random_run(12_000, "random calibration");
+    if (sb.counter_value[BCP_CNT_REJECTED] == 0) bcp_error(name, "no single fell outside the energy window");
   endtask
 endclass
 
@@ -917,10 +1102,22 @@ function automatic bcp_base_test bcp_create_scored_test(string name, bcp_env env
       bcp_test_link_timeout_limit test = new(env);
       return test;
     end
+    "ingress_faults": begin
+      bcp_test_ingress_faults test = new(env);
+      return test;
+    end
+    "calibration": begin
+      bcp_test_calibration test = new(env);
+      return test;
+    end
+    "settings_rand": begin
+      bcp_test_settings_rand test = new(env);
+      return test;
+    end
     "opener_gap_40ms": begin
       bcp_test_opener_gap_40ms test = new(env);
       return test;
     end
-    default: return null;
+    default: return bcp_create_release_test(name, env);
   endcase
 endfunction

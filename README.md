@@ -44,7 +44,8 @@ make, with `PDK_ROOT` pointing at the IHP SG13G2 kit.
 | `make test` | every test of `dv/tests/tests.list` on its fixed seed |
 | `make test TEST=prompts_rand SEED=11` | one test on one seed |
 | `make mutants UNITS="..."` | the one-line mutants of `dv/mutants/mutants.tsv` |
-| `make ci` | lint, elab, all tests and the mutant shares, ending with `N passed, N failed` |
+| `make formal` | SymbiYosys proof of ordering on a 4-input merge |
+| `make ci` | lint, elab, formal, all tests and the mutant shares, ending with `N passed, N failed` |
 
 CI runs `bash .ci/run`, which calls `make ci`.
 
