@@ -20,3 +20,4 @@ include mk/elab.mk
 include mk/tb.mk
 include mk/test.mk
 include mk/formal.mk
+include mk/synth.mk
