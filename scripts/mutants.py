@@ -185,7 +185,9 @@ def run_one(row):
         return row, "line gone", ""
     bench, test, seed = row["test"].split(":")
     build = subprocess.run(
-        ["make", "-s", f"build-{bench}"],
+        # unoptimized C++ builds in about half the time, and one test run
+        # does not repay the optimizer
+        ["make", "-s", f"build-{bench}", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"],
         cwd=tree,
         capture_output=True,
         text=True,
