@@ -277,7 +277,8 @@ An APB write takes effect at the clock edge at which its access phase completes
 belongs to a run when it completes at a later edge than the one at which RUN = 1
 took effect, up to and including the edge at which RUN = 0 takes effect. Every
 other transfer is discarded without being counted. While the block is IDLE or
-DRAINING, every link has ``s_axis_tready`` high.
+DRAINING, every link has ``s_axis_tready`` high, except while a run word held in
+a lane's input register at the start of the drain waits for room.
 
 Configuration is static during a run. Every register that shapes the datapath
 is writable only in IDLE. A write to it while running or draining gets PSLVERR
@@ -285,6 +286,11 @@ and has no effect.
 
 Ingress
 -------
+
+Each lane takes a link word into a one-word input register. ``s_axis_tready``
+is high while the register is empty or its word leaves the register in that
+cycle, so it never depends on the offered word. The word is checked and stored
+from the register, one cycle after its transfer.
 
 Each lane keeps a bound B, the time below which it will output nothing more. B
 starts undefined at the start of a run and never falls. The first word of the
@@ -317,29 +323,28 @@ its time minus DISORDER and is stored. For every later word:
      - discarded, link error status bit set
 
 A word is kept when it is stored or raises B, so a heartbeat at exactly B is
-not kept. A link error word never seeds a lane. A far word that waited with
-``s_axis_tready`` low is checked against B as it stands when the word is taken,
-so its outcome can depend on timing. Every single of a run is counted
+not kept. A link error word never seeds a lane. A far word that waits in the input register is checked against B as it
+stands when it leaves the register, so its outcome can depend on timing. Every single of a run is counted
 once in SINGLES_IN, including dropped ones.
 
 The sorter holds 8 entries in time order, equal times in arrival order. Its
 earliest entry e is released to the merge when e is at or below B. When the
-sorter is full and a single waits on the link, B rises to e, which is released,
+sorter is full and a single waits in the input register, B rises to e, which is released,
 and the event is counted as a sorter overflow. The waiting single is then
 checked against the new B like any other word, so it can be dropped as late.
 Every released single raises B to its time.
 
 The sorter stores an 18-bit time and rebuilds the 32-bit time from B, so every
 stored time must lie within 131,071 LSB of B. A word whose time lies more than
-131,071 LSB after the earliest stored entry waits on the link with
-``s_axis_tready`` low until enough entries have left. While it waits, its time
+131,071 LSB after the earliest stored entry waits in the input register, with
+``s_axis_tready`` low, until enough entries have left. While it waits, its time
 raises B (a single's time minus DISORDER, a heartbeat's time), but never beyond
 the earliest stored entry plus 131,071 LSB. B then rises further as entries
 leave, so the wait cannot deadlock.
 
 Each lane has a link timer that counts a free-running microsecond tick (64
 cycles). It restarts at the start of a run and on every kept word, and holds
-while a word waits with ``s_axis_tready`` low. When it reaches LINK_TIMEOUT
+while a word waits in the input register. When it reaches LINK_TIMEOUT
 (between LINK_TIMEOUT - 1 and LINK_TIMEOUT microseconds after the last kept
 word), the lane times out: its link timeout status bit and interrupt source are
 set, and it is closed for the rest of the run. Later singles on a timed-out lane
@@ -352,7 +357,10 @@ A closed lane takes no more words into its sorter. Its bound then follows its
 earliest entry, so the entries leave in order, and it reports closed to the
 merge once its sorter is empty. Lanes close at the start of the drain (the edge
 at which RUN = 0 takes effect), at a timeout, or at the start of a run when
-disabled.
+disabled. A run word still in the input register at the start of the drain is
+checked, counted and stored or dropped as a run word, and the lane closes after
+it has left the register. A lane offers at most one single every two cycles,
+and after its head leaves, its bound stays at that head's time for one cycle.
 
 Merge
 -----
@@ -980,8 +988,10 @@ Concurrent requests
      - never issued; the increment waits for the B response
    * - An APB read and a counter event in its setup or access cycle
      - the read returns the value before the event
-   * - RUN = 0 written while a link word waits with ``s_axis_tready`` low
-     - the word is taken at the next edge and discarded uncounted
+   * - RUN = 0 takes effect while a run word waits in a lane's input register
+     - the word is processed and counted as a run word
+   * - RUN = 0 takes effect while a word waits on the link with ``s_axis_tready`` low
+     - the word is taken once the register is free and discarded uncounted
 
 Unit boundaries
 ---------------

@@ -45,7 +45,11 @@ module bcp_ingress #(
   localparam [TIME_W-1:0] SORT_SPAN = `BCP_SORT_SPAN;
   localparam [MOD_W-1:0] MODULE_NUMBER = MODULE_ID[MOD_W-1:0];
 
-  // link word
+  // input register
+  wire                     link_transfer;
+  wire                     held_leaves;
+
+  // held word
   wire [  `BCP_LINK_W-1:0] link_word;
   wire [              1:0] word_kind;
   wire                     word_single;
@@ -61,6 +65,8 @@ module bcp_ingress #(
   wire                     lane_counts;
   wire                     lane_open;
   wire                     lane_closed;
+  wire                     word_counts;
+  wire                     word_open;
 
   // sorter
   wire                     sorter_insert;
@@ -114,6 +120,10 @@ module bcp_ingress #(
   wire                     single_dropped;
 
   // registers
+  reg                      held_valid_reg;
+  reg                      held_valid_next;
+  reg                      held_run_reg;
+  reg  [  `BCP_LINK_W-1:0] held_word_reg;
   reg  [       TIME_W-1:0] bound_reg;
   reg  [       TIME_W-1:0] bound_next;
   reg                      bound_valid_reg;
@@ -139,7 +149,7 @@ module bcp_ingress #(
   reg                      link_error_reg;
 
   // decode
-  assign link_word         = {s_axis_tuser, s_axis_tdata};
+  assign link_word         = held_word_reg;
   assign word_kind         = link_word[`BCP_LINK_KIND];
   assign word_single       = (word_kind == `BCP_KIND_SINGLE);
   assign word_heartbeat    = (word_kind == `BCP_KIND_HEARTBEAT);
@@ -153,7 +163,12 @@ module bcp_ingress #(
   assign run_active        = (run_state == `BCP_STATE_RUNNING);
   assign lane_counts       = run_active & module_en;
   assign lane_open         = lane_counts & ~timed_out_reg;
-  assign lane_closed       = ~run_idle & ~lane_open;
+  assign lane_closed       = ~run_idle & ~lane_open & ~offer;
+
+  // A held word belongs to the run it was taken in, so a word taken at the
+  // edge that starts the drain is still checked and stored as a run word.
+  assign word_counts       = held_valid_reg & held_run_reg & module_en;
+  assign word_open         = word_counts & ~timed_out_reg;
 
   // Every stored time lies within 131,071 LSB of B, so the 18-bit difference
   // to B is exact as a signed number and rebuilds the full time.
@@ -181,7 +196,7 @@ module bcp_ingress #(
   assign raise_covers_head = ~raise_offset[KEY_W-1];
 
   // outcome
-  assign offer             = s_axis_tvalid & lane_open;
+  assign offer             = word_open;
   assign seeding           = offer & ~bound_valid_reg & ~word_error;
   assign checked           = offer & bound_valid_reg;
   assign single_fits       = checked & word_single & word_fits;
@@ -193,17 +208,21 @@ module bcp_ingress #(
   assign heartbeat_wait    = heartbeat_fits & beyond_span;
   assign word_wait         = single_wait | heartbeat_wait;
   assign word_kept         = seeding | single_store | heartbeat_keep;
-  assign transfer          = s_axis_tvalid & ~word_wait;
-  assign single_counted    = transfer & lane_counts & word_single;
+  assign transfer          = held_valid_reg & ~word_wait;
+  assign single_counted    = transfer & word_counts & word_single;
   assign single_dropped    = single_counted & (timed_out_reg | (bound_valid_reg & ~word_fits));
 
-  // A full sorter holds the link even when its head leaves in the same
-  // cycle, which keeps m_ready out of the tready path.
-  assign s_axis_tready     = ~word_wait;
+  // tready comes from the held word and lane state only, so no path runs
+  // from the link data to tready. A full sorter holds the word even when its
+  // head leaves in the same cycle.
+  assign held_leaves       = ~word_wait;
+  assign s_axis_tready     = ~held_valid_reg | held_leaves;
+  assign link_transfer     = s_axis_tvalid & s_axis_tready;
 
-  // sorter
+  // The sorter refills the offered head only from an empty output register,
+  // which keeps m_ready away from the sorter shift.
   assign sorter_insert     = (seeding & word_single) | single_store;
-  assign sorter_pop        = head_due & (~head_valid_reg | m_ready);
+  assign sorter_pop        = head_due & ~head_valid_reg;
 
   bcp_sorter #(
       .DEPTH (SORT_DEPTH),
@@ -252,9 +271,11 @@ module bcp_ingress #(
   end
 
   // The bound shown to the merge also covers the entries still to leave and
-  // the offered head, because B can pass entries that have not left yet.
+  // the offered head, because B can pass entries that have not left yet. An
+  // offered head that leaves now still sets the bound for one cycle, which is
+  // early but keeps m_ready out of the bound.
   always @* begin
-    if (head_valid_reg & ~m_ready) bound_out_next = head_time_reg;
+    if (head_valid_reg) bound_out_next = head_time_reg;
     else if (head_covered) bound_out_next = head_time;
     else bound_out_next = bound_next;
   end
@@ -266,6 +287,14 @@ module bcp_ingress #(
     if (run_idle) head_valid_next = 1'b0;
     else if (sorter_pop) head_valid_next = 1'b1;
     else if (m_ready) head_valid_next = 1'b0;
+  end
+
+  // input register
+  always @* begin
+    held_valid_next = held_valid_reg;
+
+    if (link_transfer) held_valid_next = 1'b1;
+    else if (held_leaves) held_valid_next = 1'b0;
   end
 
   // link timer
@@ -290,9 +319,11 @@ module bcp_ingress #(
     end
   end
 
-  // control registers, events one cycle after their transfer
+  // control registers, events one cycle after the word leaves the register
   always @(posedge clk) begin
     if (!rst_n) begin
+      held_valid_reg  <= 1'b0;
+      held_run_reg    <= 1'b0;
       bound_valid_reg <= 1'b0;
       head_valid_reg  <= 1'b0;
       timer_reg       <= {TIMER_W{1'b0}};
@@ -304,6 +335,8 @@ module bcp_ingress #(
       timeout_reg     <= 1'b0;
       link_error_reg  <= 1'b0;
     end else begin
+      held_valid_reg <= held_valid_next;
+      if (link_transfer) held_run_reg <= run_active;
       bound_valid_reg <= bound_valid_next;
       head_valid_reg  <= head_valid_next;
       timer_reg       <= timer_next;
@@ -313,12 +346,13 @@ module bcp_ingress #(
       drop_reg        <= single_dropped;
       overflow_reg    <= forced;
       timeout_reg     <= timeout_hit;
-      link_error_reg  <= transfer & lane_counts & word_error;
+      link_error_reg  <= transfer & word_counts & word_error;
     end
   end
 
   // payload registers
   always @(posedge clk) begin
+    if (link_transfer) held_word_reg <= {s_axis_tuser, s_axis_tdata};
     bound_reg     <= bound_next;
     bound_out_reg <= bound_out_next;
     if (sorter_pop) begin

@@ -5,6 +5,7 @@ The mutants are deliberate test bugs. Each is applied to a copy of the
 repository under build/mutants/, never to rtl/ itself.
 
   mutants.py draw UNIT COUNT TEST     draw COUNT lines of UNIT once with shuf
+  mutants.py add UNIT COUNT TEST      draw COUNT more, for rows whose line is gone
   mutants.py run [UNIT ...]           apply each row to a copy and run its test
 """
 
@@ -102,6 +103,12 @@ def candidates(unit):
     return pools
 
 
+def line_text(place):
+    name, number = place.rsplit(":", 1)
+    with open(os.path.join(ROOT, name)) as source:
+        return source.read().splitlines()[int(number) - 1].strip()
+
+
 def shuf(items, count):
     if count <= 0 or not items:
         return []
@@ -115,11 +122,19 @@ def shuf(items, count):
     return result.stdout.split()
 
 
-def draw(unit, count, test):
+def draw(unit, count, test, more=False):
     rows = read_table()
-    if any(row["unit"] == unit for row in rows):
+    drawn = [row for row in rows if row["unit"] == unit]
+    if drawn and not more:
         sys.exit(f"mutants: {unit} was drawn already")
+    if more and not drawn:
+        sys.exit(f"mutants: {unit} was never drawn")
     pools = candidates(unit)
+    taken = {row["old"] for row in drawn}
+    for kind in pools:
+        pools[kind] = [
+            place for place in pools[kind] if line_text(place) not in taken
+        ]
     control = (count + 1) // 2
     picks = [("control", place) for place in shuf(pools["control"], control)]
     picks += [("data", place) for place in shuf(pools["data"], count - len(picks))]
@@ -245,8 +260,8 @@ def run(units):
 
 
 def main():
-    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4])
+    if len(sys.argv) >= 5 and sys.argv[1] in ("draw", "add"):
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[1] == "add")
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(sys.argv[2:])

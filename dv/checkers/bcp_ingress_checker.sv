@@ -21,6 +21,9 @@ module bcp_ingress_checker (
     input [     `BCP_TIME_W-1:0] bound_reg,
     input                        bound_valid_reg,
     input                        timed_out_reg,
+    input                        held_valid_reg,
+    input                        held_run_reg,
+    input                        word_open,
     input [     `BCP_TIME_W-1:0] word_time,
     input                        sorter_insert,
     input                        sorter_pop,
@@ -45,7 +48,6 @@ module bcp_ingress_checker (
   logic signed [TIME_W-1:0] shadow_distance;
   logic                     run_idle;
   logic                     run_active;
-  logic                     lane_open;
   logic                     seed_seen_reg;
   logic                     timeout_seen_reg;
   logic                     output_seen_reg;
@@ -62,7 +64,6 @@ module bcp_ingress_checker (
   assign shadow_distance = $signed(bound_reg - shadow_head);
   assign run_idle = (run_state == `BCP_STATE_IDLE);
   assign run_active = (run_state == `BCP_STATE_RUNNING);
-  assign lane_open = run_active && module_en && !timed_out_reg;
 
   // run history
   always_ff @(posedge clk) begin
@@ -182,14 +183,22 @@ module bcp_ingress_checker (
   // link handshake
   ready_low_on_open_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !s_axis_tready |-> s_axis_tvalid && lane_open && bound_valid_reg);
+    !s_axis_tready |-> held_valid_reg && word_open && bound_valid_reg);
+
+  held_from_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tvalid && s_axis_tready |=> held_valid_reg && held_run_reg == $past(run_active));
+
+  held_run_word_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_valid_reg && held_run_reg && module_en |-> !run_idle);
 
   // sorter use
   insert_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) sorter_insert |-> !sorter_full);
 
   insert_on_open_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) sorter_insert |-> lane_open);
+  assert property (@(posedge clk) disable iff (!rst_n) sorter_insert |-> word_open);
 
   // events
   seed_once :
@@ -203,7 +212,7 @@ module bcp_ingress_checker (
 
   single_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) single_in |-> $past(
-      run_active
+      held_run_reg
   ) && $past(
       module_en
   ));
@@ -236,6 +245,9 @@ bind bcp_ingress bcp_ingress_checker ingress_checker (
     .bound_reg      (bound_reg),
     .bound_valid_reg(bound_valid_reg),
     .timed_out_reg  (timed_out_reg),
+    .held_valid_reg (held_valid_reg),
+    .held_run_reg   (held_run_reg),
+    .word_open      (word_open),
     .word_time      (word_time),
     .sorter_insert  (sorter_insert),
     .sorter_pop     (sorter_pop),
