@@ -649,8 +649,8 @@ b = number of edges k in 1..TOF_BINS-1 with edge k <= dt_s. For example, with
 TOF_BINS = 8 and TOF_BIN_W = 100, dt_s = -400 falls in bin 0, -1 in bin 3, 0 in
 bin 4, 399 in bin 7, and 400 is outside the span.
 
-A pair of two crystals in one transaxial column (a = b) has u = 384 and is
-never inside the radial range. The word address wraps modulo 2^32.
+A pair of two crystals in one transaxial column (a = b) has u = 384 or 768
+and is never inside the radial range. The word address wraps modulo 2^32.
 
 Planes. A PLANE_LUT entry has a valid bit and an 8-bit plane. A pair whose
 entry is not valid or whose plane is not below NUM_PLANES is excluded.
@@ -664,8 +664,10 @@ DELAY_MODE = SUBTRACT delays subtract one from set 0, whose bins are then signed
 bins are unsigned like those of set 0 in that mode. Bins saturate at their
 limits, and every increment that does not change a bin because of saturation is
 counted in SATURATED. A pair outside the radial range, the ToF span or the
-plane table is not histogrammed and is counted in OUT_OF_RANGE. Only event
-tokens are histogrammed, and only with HIST_EN = 1. The final bins equal the
+plane table is not histogrammed and is counted once in OUT_OF_RANGE, however
+many of the tests it fails. Only event tokens are histogrammed, and only with
+HIST_EN = 1, whatever LIST_EN is. With HIST_EN = 0, OUT_OF_RANGE and SATURATED
+stay at zero. The final bins equal the
 sequential application of the increments in token order with saturation at
 every step.
 

@@ -8,7 +8,7 @@ TB_RTL_LIST ?= $(RTL_LIST)
 TB_SOURCES := dv/tb/bcp_tb_if.sv dv/tb/bcp_tb_pkg.sv $(sort $(wildcard dv/checkers/*.sv)) \
 	dv/tb/bcp_tb_top.sv
 TB_RTL_FILES := $(filter-out +% -%,$(file <$(TB_RTL_LIST)))
-TB_DEPS := $(TB_SOURCES) $(wildcard dv/tb/*.svh) $(TB_RTL_LIST) $(TB_RTL_FILES) $(wildcard rtl/*.vh)
+TB_DEPS := $(TB_SOURCES) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(TB_RTL_LIST) $(TB_RTL_FILES) $(wildcard rtl/*.vh)
 
 
 # TB_TRACE=1 builds with FST tracing, dumped by +TRACE at run time

@@ -1,4 +1,4 @@
-// sinogram position of one event word; a and b are crystals A and B of the word
+// sinogram position of one event word, with index and ring a from crystal A
 typedef struct {
   bit          delayed;
   int          index_a;
@@ -39,7 +39,7 @@ class bcp_hist_model;
   int          num_planes = 256;
   logic [8:0]  plane_lut[256];
 
-  // memory before the run, by byte address; absent words hold fill_word
+  // memory before the run by byte address, fill_word where absent
   logic [63:0] start_words[longint unsigned];
   logic [63:0] fill_word = '0;
 
@@ -158,13 +158,13 @@ class bcp_hist_model;
     return start_words.exists(addr) ? start_words[addr] : fill_word;
   endfunction
 
-  // Set 0 is signed in SUBTRACT mode; every other bin is unsigned.
+  // set 0 is signed in SUBTRACT mode, every other bin unsigned
   function int bin_value(logic [15:0] raw, int set);
     if (!separate && set == 0) return int'($signed(raw));
     return int'(raw);
   endfunction
 
-  // one increment; returns 0 when saturation leaves the bin as it was
+  // one increment, 0 when saturation leaves the bin as it was
   function bit bump(ref logic [63:0] word, input int lane, input bit negative);
     logic [15:0] value;
     value = word[16*lane+:16];
@@ -347,11 +347,15 @@ class bcp_hist_scoreboard;
   int unsigned words_checked;
   int unsigned hist_writes;
   longint      set_sums[2];
+  int unsigned most_in_flight;
+  int unsigned bad_read_ids;
 
   protected logic [63:0] sentinels[longint unsigned];
   protected int unsigned beats_at_load;
   protected int unsigned reads_at_load;
   protected int unsigned writes_at_load;
+  protected int          in_flight;
+  protected bit          watching;
 
   function new(bcp_env env);
     this.env = env;
@@ -363,50 +367,101 @@ class bcp_hist_scoreboard;
     if (mismatches <= report_limit) bcp_error(name, message);
   endfunction
 
+  // histogram writes between AW and B, and the ID of every read
+  protected task watch();
+    forever begin
+      @(env.dram.vif.cb);
+      if (!env.dram.vif.cb.rst_n) begin
+        in_flight = 0;
+        continue;
+      end
+      if (env.dram.vif.cb.awvalid && env.dram.vif.awready && env.dram.vif.cb.awid == `BCP_ID_HIST)
+        in_flight++;
+      if (env.dram.vif.bvalid && env.dram.vif.cb.bready && env.dram.vif.bid == `BCP_ID_HIST)
+        in_flight--;
+      if (in_flight > int'(most_in_flight)) most_in_flight = in_flight;
+      if (env.dram.vif.cb.arvalid && env.dram.vif.arready && env.dram.vif.cb.arid != `BCP_ID_HIST)
+        bad_read_ids++;
+    end
+  endtask
+
   task write(logic [11:0] addr, logic [31:0] data);
     env.write_expect(addr, data);
     env.read_expect(addr, data);
   endtask
 
-  // the plane table is undefined after a reset, so it is written whole
+  // APB cycles of one access, counted from the edge before it
+  task timed_access(input bit is_write, input logic [11:0] addr, input logic [31:0] data,
+                    output logic [31:0] rdata, output bit slverr, output int unsigned span);
+    longint unsigned mark_cycle;
+    mark_cycle = bcp_cycle();
+    if (is_write) env.write_reg(addr, data, slverr);
+    else env.read_reg(addr, rdata, slverr);
+    span = int'(env.apb.last_cycle - mark_cycle);
+  endtask
+
+  // The plane table is undefined after a reset, so it is written whole, with
+  // junk in the unused upper bits of every write.
   task load_lut();
     int unsigned plain_span;
     int unsigned window_span;
-    longint unsigned mark_cycle;
+    logic [31:0] data;
+    bit slverr;
     int picks[$];
 
-    env.write_expect(BCP_REG_LUT_ADDR, 0);
-    foreach (model.plane_lut[i]) env.write_expect(BCP_REG_LUT_DATA, 32'(model.plane_lut[i]));
+    timed_access(1, BCP_REG_LUT_ADDR, 0, data, slverr, plain_span);
+    foreach (model.plane_lut[i]) begin
+      timed_access(1, BCP_REG_LUT_DATA, {23'($urandom), model.plane_lut[i]}, data, slverr, window_span);
+      if (slverr) error($sformatf("LUT_DATA write %0d got PSLVERR", i));
+      if (i == 0 && window_span != plain_span)
+        error($sformatf("LUT_DATA write took %0d cycles against %0d for a plain register",
+                        window_span, plain_span));
+    end
     env.read_expect(BCP_REG_LUT_ADDR, 0);
 
     // read back a few entries, the last one wrapping LUT_ADDR to 0
     picks = '{0, 255};
     repeat (3) picks.push_back($urandom_range(254, 1));
     foreach (picks[i]) begin
-      logic [31:0] data;
-      bit slverr;
       env.write_expect(BCP_REG_LUT_ADDR, picks[i]);
-      mark_cycle = bcp_cycle();
-      env.read_reg(BCP_REG_LUT_ADDR, data, slverr);
-      plain_span = int'(env.apb.last_cycle - mark_cycle);
-      mark_cycle = bcp_cycle();
-      env.read_reg(BCP_REG_LUT_DATA, data, slverr);
-      window_span = int'(env.apb.last_cycle - mark_cycle);
-      if (slverr || data != 32'(model.plane_lut[picks[i]]))
+      timed_access(0, BCP_REG_LUT_ADDR, 0, data, slverr, plain_span);
+      timed_access(0, BCP_REG_LUT_DATA, 0, data, slverr, window_span);
+      if (slverr || data !== 32'(model.plane_lut[picks[i]]))
         error($sformatf("LUT_DATA at %0d read %h%s, written %h", picks[i], data,
                         bcp_note(slverr, "PSLVERR"), model.plane_lut[picks[i]]));
-      if (window_span > plain_span + 4)
-        error($sformatf("LUT_DATA read took %0d cycles against %0d for a plain register",
+      if (window_span != plain_span + 3)
+        error($sformatf("LUT_DATA read took %0d cycles against %0d for a plain register, expected 3 wait states",
                         window_span, plain_span));
       env.read_expect(BCP_REG_LUT_ADDR, (picks[i] + 1) % 256);
     end
   endtask
 
+  // While a run is on, window accesses get PSLVERR and leave LUT_ADDR alone.
+  // The refused write would clear an entry, which the bins would show.
+  task refuse_window_access();
+    logic [31:0] address_before;
+    logic [31:0] data;
+    bit slverr;
+    env.read_reg(BCP_REG_LUT_ADDR, address_before, slverr);
+    env.write_expect(BCP_REG_LUT_DATA, 32'h0, 1);
+    env.read_expect(BCP_REG_LUT_DATA, 32'h0, 32'h0, 1);
+    env.write_expect(BCP_REG_LUT_ADDR, (address_before + 1) % 256, 1);
+    env.read_expect(BCP_REG_LUT_ADDR, address_before);
+  endtask
+
   // Registers, the plane table and the region in memory, in IDLE. Software
-  // clears the region; the test may preload words on top.
+  // clears the region, and a test may preload words on top.
   task load();
     longint unsigned doomed[$];
     longint unsigned size;
+    if (!watching) begin
+      watching = 1;
+      fork
+        watch();
+      join_none
+    end
+    most_in_flight = 0;
+    bad_read_ids = 0;
     beats_at_load = env.dram.beats.size();
     reads_at_load = env.dram.read_count;
     writes_at_load = env.dram.bursts_by_id[`BCP_ID_HIST];
@@ -465,6 +520,8 @@ class bcp_hist_scoreboard;
     mismatches = 0;
     words_checked = 0;
     hist_writes = env.dram.bursts_by_id[`BCP_ID_HIST] - writes_at_load;
+    if (most_in_flight > 8) error($sformatf("%0d histogram writes in flight", most_in_flight));
+    if (bad_read_ids != 0) error($sformatf("%0d reads with an ARID other than 1", bad_read_ids));
 
     if (!model.enabled) begin
       logic [31:0] config_value;
@@ -516,8 +573,8 @@ class bcp_hist_scoreboard;
                         set_sums[set], expected_sums[set]));
 
     bcp_info(name, $sformatf(
-             "%0d prompts and %0d delays binned, %0d out of range, %0d saturated, %0d words in %0d writes, sums %0d/%0d",
+             "%0d prompts and %0d delays binned, %0d out of range, %0d saturated, %0d words in %0d writes (at most %0d in flight), sums %0d/%0d",
              model.binned_prompts, model.binned_delays, model.out_of_range, model.saturated,
-             words_checked, hist_writes, set_sums[0], set_sums[1]));
+             words_checked, hist_writes, most_in_flight, set_sums[0], set_sums[1]));
   endtask
 endclass

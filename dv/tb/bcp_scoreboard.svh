@@ -69,6 +69,12 @@ class bcp_scoreboard;
   bit check_status_bits = 1;
   bit allow_list_loss = 0;
 
+  // gate edges up to this cycle are expected (0: up to 8 cycles before the
+  // drain), and words of the unchecked inputs are kept aside for the test
+  longint unsigned gate_edge_limit = 0;
+  logic [3:0]      gate_inputs_unchecked = '0;
+  logic [63:0]     unchecked_gates[$];
+
   // results of the last comparison
   int unsigned markers;
   int unsigned marker_total;
@@ -404,10 +410,14 @@ class bcp_scoreboard;
     foreach (env.gate.edges[i]) begin
       bcp_gate_edge_t edge_record;
       edge_record = env.gate.edges[i];
-      if (edge_record.cycle > model.start_cycle && edge_record.cycle + 8 <= model.stop_cycle)
+      if (gate_inputs_unchecked[edge_record.index]) continue;
+      if (edge_record.cycle > model.start_cycle &&
+          (gate_edge_limit != 0 ? edge_record.cycle <= gate_edge_limit :
+                                  edge_record.cycle + 8 <= model.stop_cycle))
         edges[edge_record.index].push_back(edge_record);
     end
     foreach (seen[i]) seen[i] = 0;
+    unchecked_gates.delete();
     foreach (gates[g]) begin
       int     index;
       bit     has_lower;
@@ -417,6 +427,10 @@ class bcp_scoreboard;
       logic [39:0] lead;
       bcp_gate_edge_t edge_record;
       index = int'(gates[g][41:40]);
+      if (gate_inputs_unchecked[index]) begin
+        unchecked_gates.push_back(gates[g]);
+        continue;
+      end
       if (gates[g][60:43] != 0) error($sformatf("gate word %h has unused bits set", gates[g]));
       if (seen[index] >= edges[index].size()) begin
         error($sformatf("gate word %s has no edge left on input %0d", bcp_word_text(gates[g]), index));

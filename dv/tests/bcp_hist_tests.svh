@@ -25,7 +25,7 @@ class bcp_hist_test extends bcp_scored_test;
     foreach (stimulus.plane_lut[i]) target.plane_lut[i] = stimulus.plane_lut[i];
   endfunction
 
-  // The hand-worked hand_bins against the model and, after a run, the DRAM. No
+  // The hand-worked bins against the model and, after a run, the DRAM. No
   // other bin may change.
   static function int check_bins(bcp_case stimulus, bcp_hist_model target, bcp_dram_model dram,
                                  string source);
@@ -86,8 +86,8 @@ class bcp_hist_test extends bcp_scored_test;
     hist.enabled = 0;
   endtask
 
-  // Planes by ring sum and segment sign for ring differences up to span;
-  // wider pairs stay invalid.
+  // Planes by ring sum and segment sign for ring differences up to span.
+  // Wider pairs stay invalid.
   function void michelogram(int span);
     foreach (hist.plane_lut[pair]) begin
       int first;
@@ -110,10 +110,7 @@ class bcp_hist_test extends bcp_scored_test;
     if (bcp_chance(15)) hist.radial_bins = 384;
     if (bcp_chance(15)) hist.tof_bins = bcp_chance(50) ? 16 : 1;
     if (bcp_chance(10)) hist.tof_bin_w = 4095;
-    if (bcp_chance(15)) begin
-      hist.plane_per_ring_pair();
-      hist.plane_lut[255] = {1'b1, 8'd255};
-    end
+    if (bcp_chance(15)) hist.plane_per_ring_pair();
   endfunction
 
   // Pairs between one column of module 0 and one of module 12 on random
@@ -200,10 +197,12 @@ class bcp_test_hist_basic extends bcp_hist_test;
     cycle_budget = 64_000;
   endfunction
 
+  // SEPARATE mode also gets slow B responses, so many writes are in flight
   function void configure();
     random_time_base();
     env.gen.singles_rate = 12.0e6;
     env.gen.random_percent = 30;
+    if (separate) env.dram.response_gap_max = 60;
   endfunction
 
   task body();
@@ -218,10 +217,27 @@ class bcp_test_hist_basic extends bcp_hist_test;
     end else hist.base = 32'h1000_0000 + 32'(8 * $urandom_range(1 << 20, 0));
     bcp_info(name, $sformatf("base %h, %0d radial bins, %0d ToF bins of %0d, %0d planes", hist.base,
                              hist.radial_bins, hist.tof_bins, hist.tof_bin_w, hist.num_planes));
-    scored_random_run(16_000, separate ? "separate" : "subtract");
+    sb.load_settings();
+    sb.start_run();
+    env.gate.add_pulses(1, bcp_cycle() + 2_000, 4_000, 300, 4);
+    start_traffic(16_000);
+    sb.hist.refuse_window_access();
+    env.wait_cycle(env.last_run().start_cycle + 16_000);
+    env.wait_cycles(64);
+    sb.finish_run();
+    sb.check_run(separate ? "separate" : "subtract");
+    if (sb.gate_words != 8) bcp_error(name, $sformatf("%0d gate words, expected 8", sb.gate_words));
     if (sb.hist.model.binned_prompts == 0) bcp_error(name, "no prompt reached the histogram");
     if (sb.hist.model.binned_delays == 0 && hist.tof_bins * hist.tof_bin_w >= 200)
       bcp_error(name, "no delay reached the histogram");
+    if (!separate) return;
+
+    // the histogram alone, with no list word written
+    sb.settings.list_en = 0;
+    scored_random_run(8_000, "list off");
+    if (sb.observed.size() != 0) bcp_error(name, $sformatf("%0d list words with LIST_EN = 0", sb.observed.size()));
+    if (sb.hist.model.binned_prompts == 0) bcp_error(name, "no prompt reached the histogram");
+    sb.settings.list_en = 1;
   endtask
 endclass
 
@@ -252,7 +268,7 @@ class bcp_test_hist_same_word extends bcp_hist_test;
     int total;
     int writes;
     logic [63:0] previous;
-    previous = '0;
+    previous = hist.initial_word(64'(hist.bin_pair(3, 0, 195, 0, 0, 0).address));
     most = 0;
     total = 0;
     writes = 0;
@@ -281,6 +297,9 @@ class bcp_test_hist_same_word extends bcp_hist_test;
     hist.tof_bin_w = 50;
     hist.num_planes = 1;
     foreach (hist.plane_lut[i]) hist.plane_lut[i] = 9'h100;
+
+    // lanes at and next to both limits, so saturated and unsaturated steps mix
+    sb.hist.preload[64'(hist.bin_pair(3, 0, 195, 0, 0, 0).address)] = {16'h7FFF, 16'h7FFE, 16'h8001, 16'h8000};
     train = pair_train("same word", 200, 4, 4, -95, 95);
     play_case(train, 0);
     bcp_info(name, $sformatf("link buffers held up to %0d and %0d words, %s", env.links[0].max_fill,
@@ -289,6 +308,7 @@ class bcp_test_hist_same_word extends bcp_hist_test;
       bcp_error(name, $sformatf("the pairs touched %0d words, meant to touch one",
                                 sb.hist.model.final_words.size()));
     if (sb.hist.model.binned_delays == 0) bcp_error(name, "no delay reached the word");
+    sb.hist.preload.delete();
   endtask
 endclass
 
@@ -807,10 +827,62 @@ class bcp_test_merge_stall_two_entries extends bcp_scored_test;
   endtask
 endclass
 
+// The timeout must come between LINK_TIMEOUT - 1 and LINK_TIMEOUT microseconds
+// after the lane's last kept word, so the status is sampled on both sides.
+class bcp_test_link_timeout_timing extends bcp_scored_test;
+  function new(bcp_env env);
+    super.new(env, "link_timeout_timing");
+    cycle_budget = 45_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 4.0e6;
+    sb.settings.link_timeout = 4;
+  endfunction
+
+  task body();
+    longint unsigned now;
+    longint unsigned last;
+    logic [31:0] value;
+    int lane;
+    lane = $urandom_range(23, 0);
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+    foreach (env.links[i]) env.links[i].add_silence(now, now + 2_000);
+    env.links[lane].add_dead(now + 500);
+    start_traffic(6_000);
+
+    // last word of the lane, which raised B because the lane only sent heartbeats
+    env.wait_cycle(now + 520);
+    last = 0;
+    foreach (env.monitor.xfers[i])
+      if (env.monitor.xfers[i].lane == lane && env.monitor.xfers[i].cycle > last)
+        last = env.monitor.xfers[i].cycle;
+    if (last == 0) bcp_fail($sformatf("lane %0d sent nothing", lane));
+
+    env.wait_cycle(last + 3 * 64 - 8);
+    sb.read(BCP_REG_TIMEOUT_STATUS, value);
+    if (value[lane]) bcp_error(name, $sformatf("lane %0d timed out within 3 us of its last word", lane));
+    env.wait_cycle(last + 4 * 64 + 12);
+    sb.read(BCP_REG_TIMEOUT_STATUS, value);
+    if (!value[lane]) bcp_error(name, $sformatf("lane %0d not timed out 4 us after its last word", lane));
+
+    env.wait_cycle(now + 6_064);
+    sb.finish_run();
+    sb.check_run("timeout timing");
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_hist_test(string name, bcp_env env);
   case (name)
     "hist_model": begin
       bcp_test_hist_model test = new(env);
+      return test;
+    end
+    "link_timeout_timing": begin
+      bcp_test_link_timeout_timing test = new(env);
       return test;
     end
     "hist_basic": begin

@@ -6,6 +6,12 @@ class bcp_axi_counter;
   longint unsigned ar;
   longint unsigned r;
   bit w_open;
+  int unsigned most_reads;
+  int unsigned most_hist_writes;
+  int unsigned most_list_bursts;
+  longint unsigned reads_sum;
+  longint unsigned writes_sum;
+  longint unsigned cycles;
 
   function new(virtual bcp_axi_if vif);
     this.vif = vif;
@@ -28,6 +34,9 @@ class bcp_axi_counter;
       @(vif.cb);
       if (!vif.cb.rst_n) begin
         clear();
+        most_reads = 0;
+        most_hist_writes = 0;
+        most_list_bursts = 0;
         continue;
       end
       if (vif.cb.awvalid && vif.awready) aw[vif.cb.awid == `BCP_ID_LIST ? 0 : 1]++;
@@ -35,6 +44,12 @@ class bcp_axi_counter;
       if (vif.cb.arvalid && vif.arready) ar++;
       if (vif.rvalid && vif.cb.rready) r++;
       if (vif.cb.wvalid && vif.wready) w_open = !vif.cb.wlast;
+      reads_sum += ar - r;
+      writes_sum += aw[1] - b[1];
+      cycles++;
+      if (ar - r > most_reads) most_reads = int'(ar - r);
+      if (aw[1] - b[1] > most_hist_writes) most_hist_writes = int'(aw[1] - b[1]);
+      if (aw[0] - b[0] > most_list_bursts) most_list_bursts = int'(aw[0] - b[0]);
     end
   endtask
 endclass
@@ -337,6 +352,937 @@ class bcp_test_gates_patterns extends bcp_release_test;
   endtask
 endclass
 
+// Edges just after RUN = 0 takes effect become gate words of the run. An edge
+// in IDLE is kept apart and reported, since the rules leave it open.
+class bcp_test_gate_drain extends bcp_release_test;
+  function new(bcp_env env);
+    super.new(env, "gate_drain");
+    cycle_budget = 90_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 8.0e6;
+    sb.expect_no_overflow = 0;
+  endfunction
+
+  task body();
+    longint unsigned now;
+    longint unsigned stop;
+    longint unsigned done_cycle;
+    int unsigned drain_words;
+    logic [31:0] status;
+    bit slverr;
+
+    // bursts keep the sorters busy when the drain starts
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+    env.gen.add_burst(4, now + 2_000, now + 9_000, 6.0e6);
+    env.gen.add_burst(16, now + 2_500, now + 9_000, 6.0e6);
+    env.gate.add_pulses(1, now + 1_000, 1_500, 300, 2);
+    start_traffic(9_000);
+    env.wait_cycle(now + 5_000);
+
+    env.stop_run();
+    stop = env.apb.last_cycle;
+    sb.note_stop();
+    env.gate.set_level(stop + 1, 0, 1'b1);
+    env.gate.set_level(stop + 4, 2, 1'b1);
+    env.gate.set_level(stop + 9, 0, 1'b0);
+    env.gate.set_level(stop + 9, 1, 1'b1);
+    env.wait_cycles(16);
+    env.read_reg(BCP_REG_STATUS, status, slverr);
+    if (status[1:0] != `BCP_STATE_DRAINING)
+      bcp_error(name, $sformatf("STATUS %h 20 cycles into the drain; the edges did not fall in it", status));
+    env.wait_done(100_000, 4);
+    done_cycle = env.apb.last_cycle;
+    sb.finish_drained();
+    sb.gate_edge_limit = stop + 12;
+    sb.check_run("edges in the drain");
+    sb.gate_edge_limit = 0;
+    drain_words = 0;
+    foreach (env.gate.edges[i])
+      if (env.gate.edges[i].cycle > stop && env.gate.edges[i].cycle < done_cycle) drain_words++;
+    bcp_info(name, $sformatf("%0d edges in a drain of about %0d cycles, %0d gate words in the run",
+                             drain_words, done_cycle - stop, sb.gate_words));
+    if (drain_words != 4) bcp_error(name, $sformatf("%0d of the 4 edges fell in the drain", drain_words));
+
+    // an edge in IDLE, then a run in which that input falls again
+    env.gate.set_level(bcp_cycle() + 50, 3, 1'b1);
+    env.wait_cycles(400);
+    sb.gate_inputs_unchecked = 4'b1000;
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+    env.gate.set_level(now + 1_500, 3, 1'b0);
+    random_traffic(3_000);
+    env.wait_cycles(64);
+    sb.finish_run();
+    sb.check_run("edge in IDLE");
+    sb.gate_inputs_unchecked = '0;
+    foreach (sb.unchecked_gates[i])
+      bcp_info(name, $sformatf("input 3 after an edge in IDLE: %s", bcp_word_text(sb.unchecked_gates[i])));
+    if (sb.unchecked_gates.size() == 0 || sb.unchecked_gates[sb.unchecked_gates.size() - 1][42] != 1'b0)
+      bcp_error(name, "no gate word for the fall of input 3 inside the run");
+  endtask
+endclass
+
+// Every interrupt source sets its bit, irq follows IRQ_EN one register
+// later, and write-one-to-clear loses no event that comes with it.
+class bcp_test_irq_sources extends bcp_release_test;
+  localparam int DONE = 0;
+  localparam int LIST_LEVEL = 1;
+  localparam int LIST_LOSS = 2;
+  localparam int LINK = 3;
+  localparam int DROP = 4;
+  localparam int BUS_ERROR = 5;
+
+  int unsigned link_latency;
+
+  function new(bcp_env env);
+    super.new(env, "irq_sources");
+    cycle_budget = 220_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 6.0e6;
+  endfunction
+
+  function logic [5:0] bit_of(int source);
+    return 6'(1 << source);
+  endfunction
+
+  task expect_status(logic [5:0] expected, string label, logic [5:0] mask = '1);
+    logic [31:0] value;
+    bit slverr;
+    env.read_reg(BCP_REG_IRQ_STATUS, value, slverr);
+    if (slverr || (value[5:0] & mask) != (expected & mask) || value[31:6] != 0)
+      bcp_error(name, $sformatf("%s: IRQ_STATUS %h, expected %h under mask %h", label, value,
+                                expected, mask));
+  endtask
+
+  task wait_source(int source, longint unsigned max_cycles, string label);
+    logic [31:0] value;
+    bit slverr;
+    longint unsigned limit;
+    limit = bcp_cycle() + max_cycles;
+    forever begin
+      env.read_reg(BCP_REG_IRQ_STATUS, value, slverr);
+      if (value[source]) return;
+      if (bcp_cycle() > limit) begin
+        bcp_error(name, $sformatf("%s: IRQ_STATUS bit %0d not set after %0d cycles", label, source,
+                                  max_cycles));
+        return;
+      end
+      env.wait_cycles(8);
+    end
+  endtask
+
+  // The write takes effect at edge C; irq is registered after that, so the
+  // sample at C + 1 still holds the old level and the one at C + 2 the new.
+  task write_then_irq(logic [11:0] addr, logic [31:0] data, bit before_level, bit after_level,
+                      string label);
+    longint unsigned effect;
+    env.write_expect(addr, data);
+    effect = env.apb.last_cycle;
+    @(env.sys.cb);
+    if (bcp_cycle() != effect + 1) bcp_error(name, $sformatf("%s: sampled at cycle %0d, write at %0d", label, bcp_cycle(), effect));
+    if (env.sys.cb.irq !== before_level)
+      bcp_error(name, $sformatf("%s: irq %b in the cycle after the write, expected %b", label,
+                                env.sys.cb.irq, before_level));
+    @(env.sys.cb);
+    if (env.sys.cb.irq !== after_level)
+      bcp_error(name, $sformatf("%s: irq %b two cycles after the write, expected %b", label,
+                                env.sys.cb.irq, after_level));
+  endtask
+
+  // enable, disable, enable, then clear with other bits and with its own
+  task exercise(int source, string label);
+    write_then_irq(BCP_REG_IRQ_EN, ~32'(bit_of(source)) & 32'h3F, 1'b0, 1'b0, {label, ": other bits enabled"});
+    write_then_irq(BCP_REG_IRQ_EN, 32'(bit_of(source)), 1'b0, 1'b1, {label, ": its bit enabled"});
+    write_then_irq(BCP_REG_IRQ_EN, 32'h0, 1'b1, 1'b0, {label, ": disabled"});
+    write_then_irq(BCP_REG_IRQ_EN, 32'h3F, 1'b0, 1'b1, {label, ": all enabled"});
+    write_then_irq(BCP_REG_IRQ_STATUS, ~32'(bit_of(source)) & 32'h3F, 1'b1, 1'b1, {label, ": other bits cleared"});
+    expect_status(bit_of(source), {label, ": after clearing the other bits"}, bit_of(source));
+    write_then_irq(BCP_REG_IRQ_STATUS, 32'(bit_of(source)), 1'b1, 1'b0, {label, ": cleared"});
+    expect_status('0, {label, ": after the clear"});
+    write_then_irq(BCP_REG_IRQ_EN, 32'h0, 1'b0, 1'b0, {label, ": disabled again"});
+  endtask
+
+  task done_source();
+    logic [31:0] value;
+    bit slverr;
+    scored_random_run(1_500, "DONE");
+    expect_status(bit_of(DONE), "DONE");
+    if (env.sys.cb.irq !== 1'b0) bcp_error(name, "irq high with IRQ_EN clear");
+    exercise(DONE, "DONE");
+
+    // sticky through the next RUN = 1, which clears STATUS.DONE
+    scored_random_run(1_000, "DONE again");
+    sb.load_settings();
+    sb.start_run();
+    env.read_reg(BCP_REG_STATUS, value, slverr);
+    if (value[2]) bcp_error(name, "STATUS.DONE still set after RUN = 1");
+    expect_status(bit_of(DONE), "DONE after RUN = 1", bit_of(DONE));
+    random_traffic(1_000);
+    sb.finish_run();
+    sb.check_run("DONE sticky");
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'h3F);
+    expect_status('0, "all cleared");
+  endtask
+
+  // The level condition holds in every cycle while words stay unread, so a
+  // clear meets a set and the bit stays.
+  task list_level_source();
+    logic [31:0] head;
+    longint unsigned now;
+    bit slverr;
+    sb.load_settings();
+    env.write_expect(BCP_REG_LIST_IRQ_LEVEL, 0);
+    sb.paused = 1;
+    sb.start_run();
+    now = bcp_cycle();
+    start_traffic(12_000);
+    do begin
+      env.wait_cycles(100);
+      env.read_reg(BCP_REG_LIST_HEAD, head, slverr);
+    end while (((head - sb.tail) % sb.settings.list_size) < 1024 && bcp_cycle() < now + 10_000);
+    expect_status('0, "LIST_LEVEL disabled", bit_of(LIST_LEVEL));
+    env.write_expect(BCP_REG_LIST_IRQ_LEVEL, 1024);
+    env.wait_cycles(4);
+    expect_status(bit_of(LIST_LEVEL), "LIST_LEVEL", bit_of(LIST_LEVEL));
+    env.write_expect(BCP_REG_IRQ_EN, 32'(bit_of(LIST_LEVEL)));
+    env.wait_cycles(4);
+    write_then_irq(BCP_REG_IRQ_STATUS, 32'(bit_of(LIST_LEVEL)), 1'b1, 1'b1, "LIST_LEVEL cleared while above the level");
+    expect_status(bit_of(LIST_LEVEL), "LIST_LEVEL after a clear while above the level", bit_of(LIST_LEVEL));
+
+    // software catches up, then the clear holds
+    sb.service_once();
+    write_then_irq(BCP_REG_IRQ_STATUS, 32'(bit_of(LIST_LEVEL)), 1'b1, 1'b0, "LIST_LEVEL cleared below the level");
+    expect_status('0, "LIST_LEVEL below the level", bit_of(LIST_LEVEL));
+    env.write_expect(BCP_REG_IRQ_EN, 0);
+    env.write_expect(BCP_REG_LIST_IRQ_LEVEL, 0);
+    sb.paused = 0;
+    env.wait_cycle(now + 12_100);
+    sb.finish_run();
+    sb.check_run("LIST_LEVEL");
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'h3F);
+  endtask
+
+  task list_loss_source();
+    sb.settings.list_size = 256;
+    sb.allow_list_loss = 1;
+    sb.load_settings();
+    sb.paused = 1;
+    sb.start_run();
+    start_traffic(8_000);
+    wait_source(LIST_LOSS, 8_000, "LIST_LOSS");
+    expect_status(bit_of(LIST_LOSS), "LIST_LOSS", bit_of(LIST_LOSS) | bit_of(DONE));
+    exercise_while_quiet(LIST_LOSS, "LIST_LOSS");
+    sb.paused = 0;
+    env.wait_cycles(8_100);
+    sb.finish_run();
+    sb.check_run("LIST_LOSS");
+    if (sb.counter_value[BCP_CNT_LIST_LOST] == 0) bcp_error(name, "LIST_LOSS set with LIST_LOST 0");
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'h3F);
+    sb.settings.list_size = 4096;
+    sb.allow_list_loss = 0;
+  endtask
+
+  // a source that may fire again checks only its own bit
+  task exercise_while_quiet(int source, string label);
+    write_then_irq(BCP_REG_IRQ_EN, 32'(bit_of(source)), 1'b0, 1'b1, {label, ": its bit enabled"});
+    write_then_irq(BCP_REG_IRQ_EN, 32'h0, 1'b1, 1'b0, {label, ": disabled"});
+  endtask
+
+  // Link error words timed against a clear of LINK. The set latency L comes
+  // from the irq pin, then the word is placed so that its set falls one
+  // cycle before, in, and one cycle after the clear.
+  task link_clear_race(int lane);
+    longint unsigned planned;
+    longint unsigned transfer;
+    longint unsigned rise;
+    longint unsigned clear_edge;
+    int hits[int];
+    int offset;
+    logic [31:0] value;
+    bit slverr;
+
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'(bit_of(LINK)));
+    env.write_expect(BCP_REG_IRQ_EN, 32'(bit_of(LINK)));
+    @(env.sys.cb);
+    planned = bcp_cycle() + 10;
+    env.links[lane].add_error_word(planned);
+    rise = 0;
+    repeat (60) begin
+      @(env.sys.cb);
+      if (env.sys.cb.irq === 1'b1) begin
+        rise = bcp_cycle();
+        break;
+      end
+    end
+    transfer = error_transfer(lane, planned);
+    if (rise == 0 || transfer == 0) begin
+      bcp_error(name, "the error word for the latency measurement set no LINK bit");
+      return;
+    end
+    link_latency = int'(rise - 2 - transfer);
+    bcp_info(name, $sformatf("LINK is set %0d cycles after the error word is taken", link_latency));
+    env.write_expect(BCP_REG_IRQ_EN, 0);
+
+    for (int trial = 0; trial < 12; trial++) begin
+      int wanted;
+      longint unsigned start;
+      wanted = trial % 3 - 1;
+      env.write_expect(BCP_REG_IRQ_STATUS, 32'(bit_of(LINK)));
+      expect_status('0, "LINK before the race", bit_of(LINK));
+      @(env.sys.cb);
+      start = bcp_cycle();
+      planned = start + 20;
+      env.links[lane].add_error_word(planned);
+
+      // the clear issued at edge e completes at e + 3
+      env.wait_cycle(64'(longint'(planned) + 1 + longint'(link_latency) - longint'(wanted) - 3));
+      env.write_expect(BCP_REG_IRQ_STATUS, 32'(bit_of(LINK)));
+      clear_edge = env.apb.last_cycle;
+      env.wait_cycles(8);
+      transfer = error_transfer(lane, planned);
+      if (transfer == 0) begin
+        bcp_error(name, "an error word of the race was not taken");
+        continue;
+      end
+      offset = int'(transfer + link_latency) - int'(clear_edge);
+      env.read_reg(BCP_REG_IRQ_STATUS, value, slverr);
+      if (offset >= -2 && offset <= 2) hits[offset]++;
+      if (offset >= 0 && !value[LINK])
+        bcp_error(name, $sformatf("LINK set %0d cycles after its clear was lost", offset));
+      if (offset < 0 && value[LINK])
+        bcp_error(name, $sformatf("LINK set %0d cycles before its clear survived it", -offset));
+    end
+    if (!hits.exists(0) || !hits.exists(-1))
+      bcp_error(name, "no error word set LINK in the cycle of the clear, or one cycle before");
+    foreach (hits[k]) bcp_info(name, $sformatf("%0d race trials with the set %0d cycles from the clear", hits[k], k));
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'(bit_of(LINK)));
+  endtask
+
+  // the transfer of the first error word on the lane at or after the cycle
+  function longint unsigned error_transfer(int lane, longint unsigned cycle);
+    for (int i = env.monitor.xfers.size() - 1; i >= 0; i--) begin
+      if (env.monitor.xfers[i].cycle <= cycle) break;
+      if (env.monitor.xfers[i].lane == lane && env.monitor.xfers[i].word[71]) begin
+        longint unsigned found;
+        found = env.monitor.xfers[i].cycle;
+        for (int j = i - 1; j >= 0 && env.monitor.xfers[j].cycle > cycle; j--)
+          if (env.monitor.xfers[j].lane == lane && env.monitor.xfers[j].word[71]) found = env.monitor.xfers[j].cycle;
+        return found;
+      end
+    end
+    return 0;
+  endfunction
+
+  task link_drop_sources();
+    longint unsigned now;
+    logic [31:0] value;
+    bit slverr;
+    sb.settings.link_timeout = 5;
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+    env.links[9].add_dead(now + 9_000, now + 13_000);
+    start_traffic(12_000);
+
+    // DROP by a late single on lane 7
+    late_single(7, now + 800, 33);
+    wait_source(DROP, 2_000, "DROP");
+    env.read_expect(BCP_REG_DROP_STATUS, 32'h80);
+    exercise(DROP, "DROP");
+
+    // LINK by an error word on lane 5
+    env.wait_cycle(now + 1_500);
+    env.links[5].add_error_word(now + 1_500);
+    wait_source(LINK, 2_000, "LINK by an error word");
+    env.read_expect(BCP_REG_LINK_ERROR_STATUS, 32'h20);
+    env.read_expect(BCP_REG_TIMEOUT_STATUS, 32'h0);
+    exercise(LINK, "LINK by an error word");
+
+    link_clear_race(5);
+
+    // LINK by a timeout of lane 9
+    env.wait_cycle(now + 9_000);
+    expect_status('0, "LINK before the timeout", bit_of(LINK));
+    wait_source(LINK, 1_200, "LINK by a timeout");
+    env.read_expect(BCP_REG_TIMEOUT_STATUS, 32'h200);
+    exercise(LINK, "LINK by a timeout");
+
+    env.wait_cycle(now + 12_050);
+    sb.finish_run();
+    sb.check_run("LINK and DROP");
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'h3F);
+    sb.settings.link_timeout = 100;
+  endtask
+
+  // software that only moves LIST_TAIL, for runs whose words are not scored
+  task blind_ring(ref bit stop);
+    logic [31:0] head;
+    bit slverr;
+    while (!stop) begin
+      env.wait_cycles(64);
+      env.read_reg(BCP_REG_LIST_HEAD, head, slverr);
+      if (head != sb.tail) begin
+        sb.tail = head;
+        env.write_expect(BCP_REG_LIST_TAIL, head);
+      end
+    end
+  endtask
+
+  task unscored_run(longint unsigned cycles);
+    bit stop;
+    stop = 0;
+    env.start_run();
+    fork
+      blind_ring(stop);
+    join_none
+    random_traffic(cycles);
+    env.wait_cycles(64);
+    env.stop_run();
+    env.wait_done(100_000);
+    stop = 1;
+    env.wait_cycles(70);
+  endtask
+
+  task bus_error_sources();
+    int unsigned errors_before;
+    logic [31:0] value;
+    bit slverr;
+
+    // a list write answered with SLVERR
+    sb.load_settings();
+    env.dram.add_error_range(sb.settings.list_base, sb.settings.list_size);
+    errors_before = env.dram.write_errors;
+    unscored_run(2_000);
+    env.dram.clear_error_ranges();
+    if (env.dram.write_errors == errors_before) bcp_error(name, "no list write met the error range");
+    expect_status(bit_of(BUS_ERROR) | bit_of(DONE), "BUS_ERROR by a list write");
+    env.read_expect(BCP_REG_BUS_ERRORS, env.dram.write_errors - errors_before);
+    env.read_expect(BCP_REG_STATUS, 32'h8, 32'h8);
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'(bit_of(DONE)));
+    exercise(BUS_ERROR, "BUS_ERROR by a list write");
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'h3F);
+    env.read_expect(BCP_REG_STATUS, 32'h8, 32'h8);
+
+    // a histogram read answered with SLVERR; the next RUN = 1 clears
+    // STATUS.BUS_ERROR first
+    hist.enabled = 1;
+    hist.separate = 1;
+    sb.load_settings();
+    env.dram.add_error_range(hist.base, hist.region_bytes());
+    errors_before = env.dram.read_errors;
+    env.start_run();
+    env.read_expect(BCP_REG_STATUS, 32'h0, 32'h8);
+    env.stop_run();
+    env.wait_done(10_000);
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'h3F);
+    unscored_run(3_000);
+    env.dram.clear_error_ranges();
+    hist.enabled = 0;
+    if (env.dram.read_errors == errors_before) bcp_error(name, "no histogram read met the error range");
+    expect_status(bit_of(BUS_ERROR) | bit_of(DONE), "BUS_ERROR by a histogram read");
+    env.read_expect(BCP_REG_BUS_ERRORS, env.dram.read_errors - errors_before);
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'(bit_of(DONE)));
+    exercise(BUS_ERROR, "BUS_ERROR by a histogram read");
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'h3F);
+    sb.load_settings();
+  endtask
+
+  task body();
+    env.read_expect(BCP_REG_IRQ_STATUS, 0);
+    env.read_expect(BCP_REG_IRQ_EN, 0);
+    if (env.sys.cb.irq !== 1'b0) bcp_error(name, "irq high after reset");
+    done_source();
+    list_level_source();
+    list_loss_source();
+    link_drop_sources();
+    bus_error_sources();
+    expect_status('0, "at the end");
+  endtask
+endclass
+
+// Per-lane status masks from a run with faults on chosen lanes, and their
+// clearing at the next RUN = 1.
+class bcp_test_status_masks extends bcp_release_test;
+  function new(bcp_env env);
+    super.new(env, "status_masks");
+    cycle_budget = 90_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 8.0e6;
+  endfunction
+
+  function logic [23:0] pick_lanes(int count, logic [23:0] avoid);
+    logic [23:0] lanes;
+    lanes = '0;
+    while ($countones(lanes) < count) begin
+      int lane;
+      lane = $urandom_range(23, 0);
+      if (!avoid[lane]) lanes[lane] = 1'b1;
+    end
+    return lanes;
+  endfunction
+
+  task expect_masks(logic [23:0] timeouts, logic [23:0] errors, logic [23:0] drops, string label,
+                    bit subset = 0);
+    logic [31:0] value[3];
+    logic [23:0] wanted[3];
+    string names[3];
+    bit slverr;
+    names = '{"TIMEOUT_STATUS", "LINK_ERROR_STATUS", "DROP_STATUS"};
+    wanted = '{timeouts, errors, drops};
+    env.read_reg(BCP_REG_TIMEOUT_STATUS, value[0], slverr);
+    env.read_reg(BCP_REG_LINK_ERROR_STATUS, value[1], slverr);
+    env.read_reg(BCP_REG_DROP_STATUS, value[2], slverr);
+    foreach (value[i])
+      if (subset ? (value[i] & ~32'(wanted[i])) != 0 : value[i] != 32'(wanted[i]))
+        bcp_error(name, $sformatf("%s: %s %h, expected %s%h", label, names[i], value[i],
+                                  subset ? "within " : "", wanted[i]));
+  endtask
+
+  task body();
+    logic [23:0] timeouts;
+    logic [23:0] errors;
+    logic [23:0] drops;
+    longint unsigned now;
+
+    timeouts = pick_lanes(2, '0);
+    errors = pick_lanes(3, '0);
+    drops = pick_lanes(2, timeouts);
+    bcp_info(name, $sformatf("timeouts on %h, error words on %h, late singles on %h", timeouts,
+                             errors, drops));
+    sb.settings.link_timeout = 5;
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+    foreach (timeouts[lane]) if (timeouts[lane]) env.links[lane].add_dead(now + 2_000 + 1_000 * lane, now + 30_030);
+    foreach (errors[lane]) if (errors[lane]) env.links[lane].add_error_word(now + 1_000 + 200 * lane, lane % 2 ? BCP_KIND_ERROR_B : BCP_KIND_ERROR_A);
+    foreach (drops[lane]) if (drops[lane]) late_single(lane, now + 1_200 + 150 * lane, lane);
+    start_traffic(30_000);
+    env.wait_cycle(now + 1_000);
+    expect_masks('0, '0, '0, "before the faults");
+    env.wait_cycle(now + 15_000);
+    expect_masks(timeouts, errors, drops, "in the run", 1);
+    env.wait_cycle(now + 30_064);
+    sb.finish_run();
+    sb.check_run("faults");
+    expect_masks(timeouts, errors, drops, "after the drain");
+    if (sb.model.timeout_status != timeouts || sb.model.link_error_status != errors ||
+        sb.model.drop_status != drops)
+      bcp_error(name, "the model predicts other masks than planned");
+
+    // RUN = 1 clears them, and a clean run leaves them clear
+    sb.settings.link_timeout = 100;
+    sb.load_settings();
+    sb.start_run();
+    expect_masks('0, '0, '0, "after RUN = 1");
+    random_traffic(4_000);
+    env.wait_cycles(64);
+    sb.finish_run();
+    sb.check_run("clean");
+    expect_masks('0, '0, '0, "after a clean run");
+  endtask
+endclass
+
+// Every counter read while a run goes on and after it. The first run brings
+// every counter the model predicts above zero; the second, unscored, brings
+// DELAY_OVERFLOWS and BUS_ERRORS.
+class bcp_test_counters_all extends bcp_release_test;
+  logic [31:0] during[BCP_COUNTERS];
+  int unsigned samples;
+  bit          sampling;
+  bit          sampler_done;
+
+  function new(bcp_env env);
+    super.new(env, "counters_all");
+    cycle_budget = 120_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 12.0e6;
+    env.gen.multiple_percent = 20;
+    sb.expect_no_overflow = 0;
+  endfunction
+
+  // every counter, again and again; none may fall
+  task sample_counters();
+    while (sampling) begin
+      for (int i = 0; i < BCP_COUNTERS; i++) begin
+        logic [31:0] value;
+        bit slverr;
+        env.read_reg(bcp_counter_addr(i), value, slverr);
+        if (slverr) bcp_error(name, $sformatf("%s read with PSLVERR in the run", bcp_counter_name(i)));
+        if (samples != 0 && value < during[i])
+          bcp_error(name, $sformatf("%s fell from %0d to %0d in the run", bcp_counter_name(i),
+                                    during[i], value));
+        during[i] = value;
+      end
+      samples++;
+      env.wait_cycles(400);
+    end
+    sampler_done = 1;
+  endtask
+
+  task start_sampling();
+    samples = 0;
+    sampling = 1;
+    sampler_done = 0;
+    fork
+      sample_counters();
+    join_none
+  endtask
+
+  task stop_sampling();
+    sampling = 0;
+    wait (sampler_done);
+  endtask
+
+  function void compare_final(logic [31:0] final_values[BCP_COUNTERS], string label);
+    if (samples < 4) bcp_error(name, $sformatf("%s: only %0d samples in the run", label, samples));
+    for (int i = 0; i < BCP_COUNTERS; i++)
+      if (during[i] > final_values[i])
+        bcp_error(name, $sformatf("%s: %s read %0d in the run and %0d after it", label,
+                                  bcp_counter_name(i), during[i], final_values[i]));
+  endfunction
+
+  // ten singles on ten lanes inside one window, and a delayed opener D
+  // earlier, so both windows are truncated
+  function void crowd(longint unsigned cycle);
+    longint unsigned stamp;
+    stamp = (env.time_base + cycle) * BCP_FINE_PER_TICK - 3_000;
+    for (int lane = 0; lane < 10; lane++) begin
+      bcp_single_t single;
+      single.time50 = 50'(stamp + 20 * lane);
+      single.module_id = 5'(lane * 2);
+      single.crystal = 8'($urandom_range(255, 0));
+      single.energy = 12'(2000 + lane);
+      env.links[lane * 2].add_word(cycle, bcp_single_word(single));
+    end
+    begin
+      bcp_single_t opener;
+      opener.time50 = 50'(stamp - 64'(sb.settings.delay_ofs) * 1024);
+      opener.module_id = 5'd13;
+      opener.crystal = 8'd77;
+      opener.energy = 12'd2000;
+      env.links[13].add_word(cycle - sb.settings.delay_ofs, bcp_single_word(opener));
+    end
+  endfunction
+
+  // ten singles on one lane within 200 LSB overflow its sorter twice; the
+  // lane is kept quiet around them so no later single turns late
+  function void pile(int lane, longint unsigned cycle);
+    longint unsigned stamp;
+    env.links[lane].add_silence(cycle - 40, cycle + 40);
+    stamp = (env.time_base + cycle) * BCP_FINE_PER_TICK - 2_000;
+    for (int i = 0; i < 10; i++) begin
+      bcp_single_t single;
+      single.time50 = 50'(stamp + 20 * i);
+      single.module_id = 5'(lane);
+      single.crystal = 8'(i);
+      single.energy = 12'd1900;
+      env.links[lane].add_word(cycle, bcp_single_word(single));
+    end
+  endfunction
+
+  task scored_phase();
+    longint unsigned now;
+    logic [31:0] final_values[BCP_COUNTERS];
+
+    sb.settings.e_lo = 1400;
+    sb.settings.e_hi = 2700;
+    sb.settings.list_size = 1024;
+    sb.allow_list_loss = 1;
+    hist.enabled = 1;
+    hist.separate = 1;
+    hist.radial_bins = 200;
+    hist.tof_bins = 8;
+    hist.tof_bin_w = 60;
+    hist.plane_per_ring_pair();
+
+    // lanes 0 and 2 of every word one step from saturation, 1 and 3 at it
+    env.dram.fill_word = 64'hFFFF_FFFE_FFFF_FFFE;
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+    start_sampling();
+    for (int k = 0; k < 6; k++) crowd(now + 1_500 + 2_500 * k);
+    pile(11, now + 2_700);
+    late_single(3, now + 3_300, 40);
+    late_single(17, now + 6_100, 41);
+    env.wait_cycle(now + 8_000);
+    sb.paused = 1;
+    start_traffic(18_000);
+    env.wait_cycle(now + 14_000);
+    sb.paused = 0;
+    env.wait_cycle(now + 18_064);
+    stop_sampling();
+    sb.finish_run();
+    sb.check_run("every counter");
+    env.dram.fill_word = '0;
+    final_values = sb.counter_value;
+    compare_final(final_values, "scored run");
+    for (int i = 0; i < BCP_COUNTERS; i++)
+      if (i != BCP_CNT_DELAY_OVERFLOWS && i != BCP_CNT_BUS_ERRORS && final_values[i] == 0)
+        bcp_error(name, $sformatf("%s stayed at zero", bcp_counter_name(i)));
+    for (int i = 0; i < BCP_COUNTERS; i++)
+      bcp_info(name, $sformatf("%-18s %0d", bcp_counter_name(i), final_values[i]));
+    bcp_info(name, $sformatf("scored run: %0d samples of every counter", samples));
+    sb.settings.list_size = 4096;
+    sb.allow_list_loss = 0;
+  endtask
+
+  // a 64 Mcps burst with a 2 us delay overfills the delay buffer, and reads
+  // of part of the histogram fail
+  task unscored_phase();
+    longint unsigned now;
+    logic [31:0] final_values[BCP_COUNTERS];
+    logic [31:0] head;
+    int unsigned read_errors;
+    int unsigned write_errors;
+    bit slverr;
+
+    sb.settings.delay_ofs = 128;
+    sb.settings.e_lo = 0;
+    sb.settings.e_hi = 4095;
+    hist.enabled = 1;
+    sb.load_settings();
+    env.dram.add_error_range(hist.base, hist.set_bytes() / 2);
+    read_errors = env.dram.read_errors;
+    write_errors = env.dram.write_errors;
+    env.start_run();
+    now = bcp_cycle();
+    start_sampling();
+    env.gen.singles_rate = 60.0e6;
+    env.gen.random_percent = 100;
+    env.gen.build_span(now + 100, now + 2_100);
+    env.load_links();
+    env.enable_links();
+    while (bcp_cycle() < now + 4_000) begin
+      env.wait_cycles(64);
+      env.read_reg(BCP_REG_LIST_HEAD, head, slverr);
+      if (head != sb.tail) begin
+        sb.tail = head;
+        env.write_expect(BCP_REG_LIST_TAIL, head);
+      end
+    end
+    stop_sampling();
+    env.stop_run();
+    env.wait_done(100_000);
+    env.read_reg(BCP_REG_LIST_HEAD, head, slverr);
+    sb.tail = head;
+    env.write_expect(BCP_REG_LIST_TAIL, head);
+    env.dram.clear_error_ranges();
+    sb.read_counters();
+    final_values = sb.counter_value;
+    compare_final(final_values, "unscored run");
+    if (final_values[BCP_CNT_SINGLES_IN] != final_values[BCP_CNT_ACCEPTED] +
+        final_values[BCP_CNT_REJECTED] + final_values[BCP_CNT_DROPPED])
+      bcp_error(name, $sformatf("SINGLES_IN %0d is not ACCEPTED %0d + REJECTED %0d + DROPPED %0d",
+                                final_values[BCP_CNT_SINGLES_IN], final_values[BCP_CNT_ACCEPTED],
+                                final_values[BCP_CNT_REJECTED], final_values[BCP_CNT_DROPPED]));
+    if (final_values[BCP_CNT_DELAY_OVERFLOWS] == 0)
+      bcp_error(name, "DELAY_OVERFLOWS stayed at zero in a 60 Mcps burst with a 2 us delay");
+    if (final_values[BCP_CNT_BUS_ERRORS] != (env.dram.read_errors - read_errors) + (env.dram.write_errors - write_errors))
+      bcp_error(name, $sformatf("BUS_ERRORS %0d, the DRAM gave %0d error responses",
+                                final_values[BCP_CNT_BUS_ERRORS],
+                                (env.dram.read_errors - read_errors) + (env.dram.write_errors - write_errors)));
+    if (final_values[BCP_CNT_BUS_ERRORS] == 0) bcp_error(name, "no histogram read met the error range");
+    bcp_info(name, $sformatf("unscored run: DELAY_OVERFLOWS %0d, BUS_ERRORS %0d, SINGLES_IN %0d",
+                             final_values[BCP_CNT_DELAY_OVERFLOWS], final_values[BCP_CNT_BUS_ERRORS],
+                             final_values[BCP_CNT_SINGLES_IN]));
+    hist.enabled = 0;
+    sb.settings.delay_ofs = 64;
+  endtask
+
+  task body();
+    scored_phase();
+    unscored_phase();
+  endtask
+endclass
+
+// A reset in mid-traffic with every port busy, an access on every port in
+// the first cycle after it, then a run scored in full.
+class bcp_test_reset_all_ports extends bcp_release_test;
+  bcp_axi_counter axi;
+
+  function new(bcp_env env);
+    super.new(env, "reset_all_ports");
+    cycle_budget = 120_000;
+    axi = new(env.dram.vif);
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 16.0e6;
+    env.allow_lost_singles = 1;
+  endfunction
+
+  // what the block drives while rst_n is low
+  function void check_quiet(string label);
+    if (env.bus.cb.tready !== '0)
+      bcp_error(name, $sformatf("%s: s_axis_tready %h in reset", label, env.bus.cb.tready));
+    if (env.dram.vif.cb.awvalid !== 1'b0 || env.dram.vif.cb.wvalid !== 1'b0 ||
+        env.dram.vif.cb.arvalid !== 1'b0 || env.dram.vif.cb.bready !== 1'b0 ||
+        env.dram.vif.cb.rready !== 1'b0)
+      bcp_error(name, $sformatf("%s: AXI valid or ready from the block in reset", label));
+    if (env.apb.vif.cb.pready !== 1'b0) bcp_error(name, $sformatf("%s: PREADY in reset", label));
+  endfunction
+
+  task body();
+    longint unsigned now;
+    longint unsigned release_cycle;
+    longint unsigned completed;
+    bit slverr;
+    bit write_done;
+    logic [BCP_LANES-1:0] offered;
+    logic [BCP_LANES-1:0] ready;
+    int unsigned waited;
+
+    fork
+      axi.run();
+    join_none
+    if ($test$plusargs("DBG_SKIPRESET")) begin
+      hist.enabled = 1;
+      sb.load_settings();
+      sb.start_run();
+      random_traffic(8_000);
+      env.wait_cycles(64);
+      sb.finish_run();
+      foreach (env.links[i]) bcp_info(name, $sformatf("lane %0d max fill %0d", i, env.links[i].max_fill), 2);
+      bcp_info(name, $sformatf("occupancy: %0.2f reads, %0.2f writes, %0d reads, %0d cycles", real'(axi.reads_sum) / real'(axi.cycles), real'(axi.writes_sum) / real'(axi.cycles), axi.ar, axi.cycles));
+    bcp_info(name, $sformatf("no reset: at most %0d reads, %0d histogram writes, %0d list bursts in flight",
+                               axi.most_reads, axi.most_hist_writes, axi.most_list_bursts));
+      sb.check_run("no reset");
+      return;
+    end
+    hist.enabled = !$test$plusargs("DBG_NOHIST1");
+    hist.separate = 1;
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+    env.gate.add_pulses(0, now + 500, 700, 200, 12);
+    env.gen.build_span(now + 1, now + 30_000);
+    env.load_links();
+    env.enable_links();
+
+    // list bursts, histogram reads and writes in flight, W inside a burst
+    env.wait_cycle(now + 3_000);
+    waited = 0;
+    while (!(axi.all_in_flight() && axi.w_open) && waited < 4_000) begin
+      @(env.sys.cb);
+      waited++;
+    end
+    if (!axi.all_in_flight())
+      bcp_error(name, $sformatf("AXI never had list, histogram write and read in flight (%0d/%0d %0d/%0d %0d/%0d)",
+                                axi.aw[0], axi.b[0], axi.aw[1], axi.b[1], axi.ar, axi.r));
+    bcp_info(name, $sformatf("before reset: at most %0d reads, %0d histogram writes, %0d list bursts in flight",
+                             axi.most_reads, axi.most_hist_writes, axi.most_list_bursts));
+    bcp_info(name, $sformatf("reset with %0d list bursts, %0d histogram writes and %0d reads in flight%s",
+                             axi.aw[0] - axi.b[0], axi.aw[1] - axi.b[1], axi.ar - axi.r,
+                             bcp_note(axi.w_open, "inside a W burst")));
+    sb.stop_service();
+
+    // an APB write of LINK_TIMEOUT in its access phase when rst_n falls
+    @(env.apb.vif.cb);
+    env.apb.vif.cb.psel <= 1'b1;
+    env.apb.vif.cb.penable <= 1'b0;
+    env.apb.vif.cb.pwrite <= 1'b1;
+    env.apb.vif.cb.paddr <= BCP_REG_LINK_TIMEOUT;
+    env.apb.vif.cb.pwdata <= 32'd7;
+    @(env.apb.vif.cb);
+    env.apb.vif.cb.penable <= 1'b1;
+    env.sys.cb.rst_n <= 1'b0;
+    env.monitor.stop_run(bcp_cycle(), 1);
+    env.running = 0;
+    env.gate.set_level(bcp_cycle() + 2, 1, 1'b1);
+    env.gate.set_level(bcp_cycle() + 5, 1, 1'b0);
+    foreach (env.links[i])
+      env.links[i].add_word(bcp_cycle() + 6, bcp_heartbeat_word(50'((env.time_base + bcp_cycle()) << 10)));
+
+    for (int cycle = 0; cycle < 7; cycle++) begin
+      @(env.sys.cb);
+      check_quiet($sformatf("cycle %0d of reset", cycle));
+      if (cycle == 2) begin
+        env.apb.vif.cb.psel <= 1'b0;
+        env.apb.vif.cb.penable <= 1'b0;
+      end
+      if (cycle == 5) env.dram.ready_stall_percent = 0;
+    end
+    sb.forget_state();
+
+    // the write's setup phase falls in the first cycle after reset
+    completed = 0;
+    write_done = 0;
+    fork
+      begin
+        env.apb.write(BCP_REG_LIST_IRQ_LEVEL, 32'h180, slverr);
+        completed = env.apb.last_cycle;
+        write_done = 1;
+      end
+    join_none
+    @(env.sys.cb);
+    env.sys.cb.rst_n <= 1'b1;
+    @(env.sys.cb);
+    release_cycle = bcp_cycle();
+    env.reset_release_cycle = release_cycle;
+    offered = env.bus.cb.tvalid;
+    ready = env.bus.cb.tready;
+    if (offered == 0) bcp_error(name, "no link word offered in the first cycle after reset");
+    if ((offered & ~ready) != 0)
+      bcp_error(name, $sformatf("lanes %h offered in the first cycle after reset, ready %h", offered, ready));
+    if (!env.dram.vif.awready || !env.dram.vif.wready || !env.dram.vif.arready)
+      bcp_error(name, "the DRAM model was not ready in the first cycle after reset");
+    if (env.dram.vif.bvalid || env.dram.vif.rvalid)
+      bcp_error(name, "a response from before the reset reached the block");
+    if (env.dram.vif.cb.awvalid || env.dram.vif.cb.wvalid || env.dram.vif.cb.arvalid)
+      bcp_error(name, "AXI valid from an idle block in the first cycle after reset");
+    wait (write_done);
+    env.dram.ready_stall_percent = 30;
+    if (completed != release_cycle + 1 || slverr)
+      bcp_error(name, $sformatf("the write set up at cycle %0d completed at cycle %0d%s", release_cycle,
+                                completed, bcp_note(slverr, "PSLVERR")));
+
+    // register state after reset
+    env.read_expect(BCP_REG_LIST_IRQ_LEVEL, 32'h180);
+    env.read_expect(BCP_REG_LINK_TIMEOUT, 32'd100);
+    env.read_expect(BCP_REG_STATUS, 32'd0);
+    env.read_expect(BCP_REG_IRQ_STATUS, 32'd0);
+    env.read_expect(BCP_REG_CONFIG, 32'h1);
+    env.read_expect(BCP_REG_LIST_HEAD, 32'd0);
+    env.read_expect(BCP_REG_LIST_TAIL, 32'd0);
+    for (int i = 0; i < BCP_COUNTERS; i++) env.read_expect(bcp_counter_addr(i), 32'd0);
+    env.write_expect(BCP_REG_LIST_IRQ_LEVEL, 32'h0);
+    if (env.sys.cb.irq !== 1'b0) bcp_error(name, "irq high after reset");
+
+    // a normal run with the histogram and gate edges
+    env.wait_cycles(200);
+    hist.enabled = !$test$plusargs("DBG_NOHIST2");
+    sb.load_settings();
+    sb.start_run();
+    env.gate.add_pulses(2, bcp_cycle() + 500, 1_500, 400, 4);
+    random_traffic(8_000);
+    env.wait_cycles(64);
+    sb.finish_run();
+    foreach (env.links[i]) bcp_info(name, $sformatf("lane %0d max fill %0d", i, env.links[i].max_fill), 2);
+    bcp_info(name, $sformatf("occupancy: %0.2f reads, %0.2f writes, %0d reads, %0d cycles", real'(axi.reads_sum) / real'(axi.cycles), real'(axi.writes_sum) / real'(axi.cycles), axi.ar, axi.cycles));
+    bcp_info(name, $sformatf("after reset: at most %0d reads, %0d histogram writes, %0d list bursts in flight",
+                             axi.most_reads, axi.most_hist_writes, axi.most_list_bursts));
+    sb.check_run("after reset");
+    hist.enabled = 0;
+  endtask
+endclass
+
 // Long runs at 48 Mcps with list mode and the histogram on, served as
 // software would, scored on counters, conservation and the histogram built
 // from the list; then uncorrelated singles for the delayed count; then a
@@ -512,6 +1458,7 @@ class bcp_test_stress48 extends bcp_release_test;
     end
     span_last = from;
     sleep_until(span_last + 64);
+    while (!env.links_idle()) sleep(16);
   endtask
 
   // counters against the generated singles, the list against the counters
@@ -607,11 +1554,20 @@ class bcp_test_stress48 extends bcp_release_test;
     random_calibration_narrow();
     sb.settings.e_lo = 1566;
     sb.settings.e_hi = 2544;
-    hist.enabled = !$test$plusargs("NOHIST");
+    hist.enabled = !$test$plusargs("NOHIST1");
     hist.separate = 1;
     hist.plane_per_ring_pair();
     env.gen.singles_rate = 48.0e6;
     env.gen.random_percent = 80;
+    begin
+      int value;
+      if ($value$plusargs("DBG_RATE=%d", value)) env.gen.singles_rate = real'(value) * 1.0e6;
+      if ($value$plusargs("DBG_RANDOM=%d", value)) env.gen.random_percent = value;
+      if ($test$plusargs("DBG_WIDE")) begin
+        sb.settings.e_lo = 0;
+        sb.settings.e_hi = 4095;
+      end
+    end
     env.gen.scatter_percent = 15;
     env.gen.multiple_percent = 5;
     env.gen.compton_percent = 20;
@@ -662,7 +1618,7 @@ class bcp_test_stress48 extends bcp_release_test;
     real pair_sum;
     int unsigned lost;
 
-    hist.enabled = 1;
+    hist.enabled = !$test$plusargs("NOHIST2");
     env.gen.singles_rate = 48.0e6;
     env.gen.random_percent = 100;
     sb.settings.policy = 0;
@@ -764,9 +1720,11 @@ class bcp_test_stress48 extends bcp_release_test;
   endfunction
 
   task body();
-    correlated_phase();
-    uncorrelated_phase();
-    burst_phase();
+    int phases;
+    if (!$value$plusargs("PHASES=%d", phases)) phases = 7;
+    if (phases[0]) correlated_phase();
+    if (phases[1]) uncorrelated_phase();
+    if (phases[2]) burst_phase();
     if (failed_targets != 0) bcp_error(name, $sformatf("%0d targets missed", failed_targets));
   endtask
 endclass
@@ -791,6 +1749,26 @@ function automatic bcp_base_test bcp_create_release_test(string name, bcp_env en
     end
     "gates_patterns": begin
       bcp_test_gates_patterns test = new(env);
+      return test;
+    end
+    "gate_drain": begin
+      bcp_test_gate_drain test = new(env);
+      return test;
+    end
+    "irq_sources": begin
+      bcp_test_irq_sources test = new(env);
+      return test;
+    end
+    "status_masks": begin
+      bcp_test_status_masks test = new(env);
+      return test;
+    end
+    "counters_all": begin
+      bcp_test_counters_all test = new(env);
+      return test;
+    end
+    "reset_all_ports": begin
+      bcp_test_reset_all_ports test = new(env);
       return test;
     end
     "stress48": begin
