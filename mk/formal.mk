@@ -1,11 +1,18 @@
 FORMAL_DIR := $(BUILD_DIR)/formal
 
 # sby takes its sources relative to the working folder, so it runs two levels down
+SBY = cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f
+
 .PHONY: formal
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f --prefix merge4 ../../formal/merge4/merge4.sby \
-	  > merge4.log 2>&1 || { tail -20 merge4.log; exit 1; }
+	@$(SBY) --prefix merge4 ../../formal/merge4/merge4.sby > merge4.log 2>&1 \
+	  || { tail -20 $(FORMAL_DIR)/merge4.log; exit 1; }
 	@grep -q "^PASS" $(FORMAL_DIR)/merge4_prove/status || { echo "formal: merge4 prove did not pass"; exit 1; }
 	@grep -q "^PASS" $(FORMAL_DIR)/merge4_cover/status || { echo "formal: merge4 cover did not pass"; exit 1; }
-	@echo "formal: merge4 ordering proved by k-induction at depth 4, covers reached"
+	@echo "formal: merge4 ordering, nothing lost or duplicated, proved by k-induction at depth 4"
+	@$(SBY) --prefix hist ../../formal/hist/hist.sby bmc lane > hist.log 2>&1 \
+	  || { tail -20 $(FORMAL_DIR)/hist.log; exit 1; }
+	@grep -q "^PASS" $(FORMAL_DIR)/hist_lane/status || { echo "formal: hist lane did not pass"; exit 1; }
+	@grep -q "^PASS" $(FORMAL_DIR)/hist_bmc/status || { echo "formal: hist bmc did not pass"; exit 1; }
+	@echo "formal: 2-slot tracker, exactly-once increments bounded at depth 16, bin arithmetic proved"

@@ -1,7 +1,7 @@
 # test benches: BENCH names a build-<bench> target and the binary run-one starts
-BENCH ?= top
+BENCH ?=
 TEST ?=
-SEED ?= 1
+SEED ?=
 
 BENCH_BINARY_top = $(BUILD_DIR)/tb/Vbcp_tb_top
 BENCH_BINARY_coinc = $(BUILD_DIR)/unit_coinc/Vtb_coinc
@@ -14,7 +14,7 @@ RUN_FLAGS = +TEST=$(TEST) +SEED=$(SEED) +name=$(TEST) +seed=$(SEED) \
 
 .PHONY: test ci mutants run-one build-common build-coinc build-hist
 test:
-	@python3 scripts/run_tests.py tests $(if $(TEST),--test $(TEST) --seed $(SEED))
+	@python3 scripts/run_tests.py tests $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED)) $(if $(BENCH),--bench $(BENCH))
 
 ci:
 	@python3 scripts/run_tests.py ci

@@ -98,16 +98,19 @@ def main():
     parser.add_argument("mode", choices=["tests", "ci"])
     parser.add_argument("--test")
     parser.add_argument("--seed")
+    parser.add_argument("--bench")
     args = parser.parse_args()
 
     known = {tuple(row[:3]) for row in read_rows(KNOWN_ISSUES)}
     rows = read_rows(TEST_LIST)
     if args.test:
         rows = [row for row in rows if row[1] == args.test]
+        if args.bench:
+            rows = [row for row in rows if row[0] == args.bench]
         if not rows:
             sys.exit(f"run_tests: {args.test} is not in dv/tests/tests.list")
         if args.seed:
-            rows = [[rows[0][0], args.test, args.seed]]
+            rows = [[row[0], args.test, args.seed] for row in rows]
     if not rows:
         sys.exit("run_tests: no tests")
 
