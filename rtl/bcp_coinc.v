@@ -51,6 +51,26 @@ module bcp_coinc (
   localparam GATES = 4;
   localparam [RSB_POINTER_W-1:0] RSB_FULL_COUNT = RSB_DEPTH;
   localparam [COARSE_W-1:0] MARK_PERIOD = `BCP_MARK_PERIOD;
+  localparam SINGLE_W = `BCP_SINGLE_W;
+  localparam SEP_W = `BCP_SEP_W;
+  localparam POLICY_W = `BCP_POLICY_W;
+  localparam [MOD_W-1:0] RING = `BCP_NUM_MOD;
+  localparam [MOD_W-1:0] HALF_RING = `BCP_NUM_MOD / 2;
+  localparam SPAN = EXAMINED + 2;
+  localparam NEAR_W = 16;
+  localparam STARTS = 4;
+  localparam SKIP_W = 3;
+  localparam DELAYED_SPAN = STARTS + EXAMINED;
+
+  // recent single entry: {time, global crystal, energy, opener, repeat, far}
+  localparam FAR_BIT = 0;
+  localparam REPEAT_BIT = 1;
+  localparam OPENER_BIT = 2;
+  localparam ENERGY_LSB = 3;
+  localparam GXTAL_LSB = ENERGY_LSB + ENERGY_W;
+  localparam MODULE_LSB = GXTAL_LSB + GXTAL_W - MOD_W;
+  localparam TIME_LSB = GXTAL_LSB + GXTAL_W;
+  localparam ENTRY_W = TIME_LSB + TIME_W;
 
   // modular time helpers
   function earlier;
@@ -98,22 +118,93 @@ module bcp_coinc (
     end
   endfunction
 
+  // module pair quality: different modules, ring distance at least the minimum
+  function good_pair;
+    input [MOD_W-1:0] first;
+    input [MOD_W-1:0] second;
+    input [SEP_W-1:0] separation_min;
+    reg [MOD_W-1:0] separation;
+    reg [MOD_W-1:0] ring_distance;
+    begin
+      separation = (first > second) ? first - second : second - first;
+      ring_distance = (separation > HALF_RING) ? RING - separation : separation;
+      good_pair = (separation != {MOD_W{1'b0}}) && (ring_distance >= {1'b0, separation_min});
+    end
+  endfunction
+
+  // low time bits against the window, once the far flags have ruled out a long gap
+  function near_low;
+    input [NEAR_W-1:0] distance;
+    input [WIN_W-1:0] window;
+    begin
+      near_low = ~|distance[NEAR_W-1:WIN_W] && (distance[WIN_W-1:0] <= window);
+    end
+  endfunction
+
+  // Settings are static during a run, so registered copies take the input
+  // delay off the window and output paths.
+  reg [DELAY_OFS_W-1:0] delay_offset_reg;
+  reg [   POLICY_W-1:0] policy_reg;
+  reg [      SEP_W-1:0] separation_reg;
+
+  always @(posedge clk) begin
+    delay_offset_reg <= delay_ofs;
+    policy_reg       <= policy;
+    separation_reg   <= min_mod_sep;
+  end
+
   wire                run_active;
   wire                clear;
+  wire                take;
   wire [  TIME_W-1:0] single_time;
   wire [ GXTAL_W-1:0] single_gxtal;
   wire [ENERGY_W-1:0] single_energy;
   wire [  TIME_W-1:0] delay_time;
-  wire                take;
   wire                single_window;
 
   assign run_active = (run_state != `BCP_STATE_IDLE);
   assign clear = !run_active;
-  assign single_time = s_single[`BCP_SINGLE_TIME];
-  assign single_gxtal = s_single[`BCP_SINGLE_GXTAL];
-  assign single_energy = s_single[`BCP_SINGLE_ENERGY];
-  assign delay_time = {{(TIME_W - DELAY_OFS_W - FINE_W) {1'b0}}, delay_ofs, {FINE_W{1'b0}}};
-  assign single_window = (policy == `BCP_POLICY_KILL_MULTIPLES) || (policy == `BCP_POLICY_MAX_ENERGY);
+  assign delay_time = {{(TIME_W - DELAY_OFS_W - FINE_W) {1'b0}}, delay_offset_reg, {FINE_W{1'b0}}};
+  assign single_window = (policy_reg == `BCP_POLICY_KILL_MULTIPLES) ||
+      (policy_reg == `BCP_POLICY_MAX_ENERGY);
+
+  // input stage
+  reg                      in_valid_reg;
+  reg  [     SINGLE_W-1:0] in_single_reg;
+  reg  [       TIME_W-1:0] in_bound_reg;
+  reg                      in_bound_valid_reg;
+  reg                      in_closed_reg;
+  reg                      ready_reg;
+  reg                      input_held_reg;
+  wire                     input_take;
+  wire [RSB_POINTER_W-1:0] input_pending;
+
+  assign s_ready    = run_active && ready_reg;
+  assign input_take = s_valid && s_ready;
+  assign take       = in_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_valid_reg       <= 1'b0;
+      in_bound_valid_reg <= 1'b0;
+      in_closed_reg      <= 1'b0;
+      input_held_reg     <= 1'b0;
+    end else begin
+      in_valid_reg       <= input_take;
+      in_bound_valid_reg <= s_bound_valid;
+      in_closed_reg      <= s_closed;
+      input_held_reg     <= s_valid && !s_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_single_reg <= s_single;
+    in_bound_reg  <= s_bound;
+  end
+
+  assign single_time   = in_single_reg[`BCP_SINGLE_TIME];
+  assign single_gxtal  = in_single_reg[`BCP_SINGLE_GXTAL];
+  assign single_energy = in_single_reg[`BCP_SINGLE_ENERGY];
 
   // stream bound, registered
   reg              bound_valid_reg;
@@ -127,35 +218,37 @@ module bcp_coinc (
       closed_reg      <= 1'b0;
       closed_late_reg <= 1'b0;
     end else begin
-      if (s_valid || s_bound_valid) bound_valid_reg <= 1'b1;
-      closed_reg      <= s_closed;
+      if (take || in_bound_valid_reg) bound_valid_reg <= 1'b1;
+      closed_reg      <= in_closed_reg;
       closed_late_reg <= closed_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (s_valid) bound_reg <= single_time;
-    else if (s_bound_valid) bound_reg <= s_bound;
+    if (take) bound_reg <= single_time;
+    else if (in_bound_valid_reg) bound_reg <= in_bound_reg;
   end
 
   // recent singles buffer
-  reg  [       TIME_W-1:0] rsb_time_reg      [0:RSB_DEPTH-1];
-  reg  [      GXTAL_W-1:0] rsb_gxtal_reg     [0:RSB_DEPTH-1];
-  reg  [     ENERGY_W-1:0] rsb_energy_reg    [0:RSB_DEPTH-1];
-  reg  [    RSB_DEPTH-1:0] rsb_opener_reg;
-  reg  [    RSB_DEPTH-1:0] rsb_repeat_reg;
+  reg  [      ENTRY_W-1:0] rsb_entry_reg     [0:RSB_DEPTH-1];
   reg  [RSB_POINTER_W-1:0] write_pointer_reg;
   reg  [RSB_POINTER_W-1:0] free_pointer_reg;
   reg  [RSB_POINTER_W-1:0] free_pointer_next;
   wire [RSB_POINTER_W-1:0] rsb_count;
-  wire                     rsb_full;
   wire                     rsb_empty;
 
   assign rsb_count = write_pointer_reg - free_pointer_reg;
-  assign rsb_full  = (rsb_count == RSB_FULL_COUNT);
   assign rsb_empty = (rsb_count == {RSB_POINTER_W{1'b0}});
-  assign s_ready   = run_active && !rsb_full;
-  assign take      = s_valid && s_ready;
+
+  // Ready counts the single in the input stage and the one offered now
+  // against the free pointer of the next cycle.
+  assign input_pending = write_pointer_reg + {{(RSB_POINTER_W - 1) {1'b0}}, in_valid_reg} +
+      {{(RSB_POINTER_W - 1) {1'b0}}, input_take} - free_pointer_next;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) ready_reg <= 1'b0;
+    else ready_reg <= (input_pending < RSB_FULL_COUNT);
+  end
 
   // repeat hits against the previous singles
   reg  [ TIME_W-1:0] history_time_reg  [0:HISTORY-1];
@@ -164,8 +257,11 @@ module bcp_coinc (
   wire [HISTORY-1:0] history_match;
   wire [HISTORY-1:0] history_expired;
   wire               repeat_hit;
+  wire               far_step;
 
   genvar slot;
+  genvar rival;
+  genvar start_slot;
   generate
     for (slot = 0; slot < HISTORY; slot = slot + 1) begin : g_history
       wire [TIME_W-1:0] age = single_time - history_time_reg[slot];
@@ -178,6 +274,12 @@ module bcp_coinc (
   endgenerate
 
   assign repeat_hit = |history_match;
+
+  // A single more than W after the one before it cannot be in a window that
+  // opens before it, so the window compares only need the low time bits.
+  assign far_step = !history_valid_reg[0] || past_window(
+      single_time - history_time_reg[0], coinc_win
+  );
 
   integer history_entry;
 
@@ -252,14 +354,14 @@ module bcp_coinc (
     if (delay_push) last_delayed_time_reg <= single_time;
   end
 
+  wire [ENTRY_W-1:0] new_entry;
+
+  assign new_entry = {
+    single_time, single_gxtal, single_energy, prompt_opener, repeat_hit, far_step
+  };
+
   always @(posedge clk) begin
-    if (take) begin
-      rsb_time_reg[write_pointer_reg[RSB_INDEX_W-1:0]]   <= single_time;
-      rsb_gxtal_reg[write_pointer_reg[RSB_INDEX_W-1:0]]  <= single_gxtal;
-      rsb_energy_reg[write_pointer_reg[RSB_INDEX_W-1:0]] <= single_energy;
-      rsb_opener_reg[write_pointer_reg[RSB_INDEX_W-1:0]] <= prompt_opener;
-      rsb_repeat_reg[write_pointer_reg[RSB_INDEX_W-1:0]] <= repeat_hit;
-    end
+    if (take) rsb_entry_reg[write_pointer_reg[RSB_INDEX_W-1:0]] <= new_entry;
   end
 
   // delay buffer of delayed openers {key, crystal, energy}
@@ -301,44 +403,84 @@ module bcp_coinc (
 
   assign search_key = delay_head_valid ? delay_head_key : delay_floor_reg;
 
-  // prompt engine: gather the opener and the nine singles after it
-  reg  [      RSB_POINTER_W-1:0] prompt_pointer_reg;
-  wire                           prompt_present;
-  wire [      RSB_POINTER_W-1:0] prompt_available;
-  wire [        RSB_INDEX_W-1:0] prompt_index;
-  wire [             TIME_W-1:0] prompt_time;
-  wire [            GXTAL_W-1:0] prompt_gxtal;
-  wire [           ENERGY_W-1:0] prompt_energy;
-  wire                           prompt_is_opener;
-  wire [             EXAMINED:0] prompt_examined_present;
-  wire [(EXAMINED+1)*TIME_W-1:0] prompt_examined_time;
-  wire [     EXAMINED*MOD_W-1:0] prompt_examined_module;
-  wire [  EXAMINED*ENERGY_W-1:0] prompt_examined_energy;
-  wire [           EXAMINED-1:0] prompt_examined_repeat;
-  wire                           prompt_bound_passed;
-  wire                           prompt_complete;
-  wire [           EXAMINED-1:0] prompt_emit;
-  wire                           prompt_multiple_window;
-  wire                           prompt_truncated_window;
+  // Prompt candidates: the entries from the prompt pointer on, kept in a shift
+  // register so that the window compares start from flops.
+  reg  [          ENTRY_W-1:0] prompt_entry_reg         [0:RSB_DEPTH-1];
+  reg  [    RSB_POINTER_W-1:0] prompt_pointer_reg;
+  wire [    RSB_POINTER_W-1:0] prompt_available;
+  wire [    RSB_POINTER_W-1:0] prompt_fill_offset;
+  wire                         prompt_present;
+  wire [           TIME_W-1:0] prompt_time;
+  wire [          GXTAL_W-1:0] prompt_gxtal;
+  wire [         ENERGY_W-1:0] prompt_energy;
+  wire                         prompt_is_opener;
+  wire [             SPAN-1:0] prompt_entry_present;
+  wire [           EXAMINED:0] prompt_examined_in_range;
+  wire [         EXAMINED-1:0] prompt_examined_good;
+  wire [         EXAMINED-1:0] prompt_examined_repeat;
+  wire [EXAMINED*EXAMINED-1:0] prompt_examined_beats;
+  wire [           EXAMINED:0] prompt_far_seen;
+  wire                         prompt_bound_passed;
+  wire                         prompt_complete;
+  wire [         EXAMINED-1:0] prompt_emit;
+  wire                         prompt_multiple_window;
+  wire                         prompt_truncated_window;
+  wire                         prompt_advance;
 
-  assign prompt_present   = (prompt_pointer_reg != write_pointer_reg);
-  assign prompt_available = write_pointer_reg - prompt_pointer_reg;
-  assign prompt_index     = prompt_pointer_reg[RSB_INDEX_W-1:0];
-  assign prompt_time      = rsb_time_reg[prompt_index];
-  assign prompt_gxtal     = rsb_gxtal_reg[prompt_index];
-  assign prompt_energy    = rsb_energy_reg[prompt_index];
-  assign prompt_is_opener = rsb_opener_reg[prompt_index];
+  assign prompt_available   = write_pointer_reg - prompt_pointer_reg;
+  assign prompt_fill_offset = prompt_available - {{(RSB_POINTER_W - 1) {1'b0}}, prompt_advance};
+  assign prompt_present     = prompt_entry_present[0];
+  assign prompt_time        = prompt_entry_reg[0][TIME_LSB+:TIME_W];
+  assign prompt_gxtal       = prompt_entry_reg[0][GXTAL_LSB+:GXTAL_W];
+  assign prompt_energy      = prompt_entry_reg[0][ENERGY_LSB+:ENERGY_W];
+  assign prompt_is_opener   = prompt_entry_reg[0][OPENER_BIT];
 
   generate
+    for (slot = 0; slot < SPAN; slot = slot + 1) begin : g_prompt_present
+      localparam [RSB_POINTER_W-1:0] POSITION = slot;
+      assign prompt_entry_present[slot] = (POSITION < prompt_available);
+    end
+
+    // The register holds every buffered single from the prompt pointer on, so
+    // the pointer drives no wide read mux.
+    for (slot = 0; slot < RSB_DEPTH; slot = slot + 1) begin : g_prompt_entry
+      localparam [RSB_POINTER_W-1:0] POSITION = slot;
+
+      always @(posedge clk) begin
+        if (take && (prompt_fill_offset == POSITION)) prompt_entry_reg[slot] <= new_entry;
+        else if (prompt_advance)
+          prompt_entry_reg[slot] <= (slot == RSB_DEPTH - 1) ? {ENTRY_W{1'b0}} :
+              prompt_entry_reg[(slot+1)%RSB_DEPTH];
+      end
+    end
+
     for (slot = 0; slot <= EXAMINED; slot = slot + 1) begin : g_prompt_examined
-      localparam [RSB_POINTER_W-1:0] OFFSET = slot + 1;
-      wire [RSB_INDEX_W-1:0] index = prompt_index + OFFSET[RSB_INDEX_W-1:0];
-      assign prompt_examined_present[slot] = (OFFSET < prompt_available);
-      assign prompt_examined_time[slot*TIME_W+:TIME_W] = rsb_time_reg[index];
+      wire [ENTRY_W-1:0] entry = prompt_entry_reg[slot+1];
+      wire [ NEAR_W-1:0] distance = entry[TIME_LSB+:NEAR_W] - prompt_time[NEAR_W-1:0];
+      if (slot == 0) begin : g_first
+        assign prompt_far_seen[slot] = entry[FAR_BIT];
+      end else begin : g_later
+        assign prompt_far_seen[slot] = prompt_far_seen[slot-1] | entry[FAR_BIT];
+      end
+      assign prompt_examined_in_range[slot] = !prompt_far_seen[slot] && near_low(
+          distance, coinc_win
+      );
       if (slot < EXAMINED) begin : g_follower
-        assign prompt_examined_module[slot*MOD_W+:MOD_W] = rsb_gxtal_reg[index][GXTAL_W-1-:MOD_W];
-        assign prompt_examined_energy[slot*ENERGY_W+:ENERGY_W] = rsb_energy_reg[index];
-        assign prompt_examined_repeat[slot] = rsb_repeat_reg[index];
+        assign prompt_examined_good[slot] = good_pair(
+            entry[MODULE_LSB+:MOD_W], prompt_gxtal[GXTAL_W-1-:MOD_W], separation_reg
+        );
+        assign prompt_examined_repeat[slot] = entry[REPEAT_BIT];
+        for (rival = 0; rival < EXAMINED; rival = rival + 1) begin : g_beats
+          if (rival == slot) begin : g_self
+            assign prompt_examined_beats[slot*EXAMINED+rival] = 1'b1;
+          end else if (rival > slot) begin : g_later_rival
+            assign prompt_examined_beats[slot*EXAMINED+rival] = (entry[ENERGY_LSB+:ENERGY_W] >=
+                prompt_entry_reg[rival+1][ENERGY_LSB+:ENERGY_W]);
+          end else begin : g_earlier_rival
+            assign prompt_examined_beats[slot*EXAMINED+rival] =
+                !prompt_examined_beats[rival*EXAMINED+slot];
+          end
+        end
       end
     end
   endgenerate
@@ -348,101 +490,199 @@ module bcp_coinc (
   ));
 
   bcp_coinc_window prompt_window (
-      .policy          (policy),
-      .min_mod_sep     (min_mod_sep),
-      .coinc_win       (coinc_win),
-      .opener_time     (prompt_time),
-      .opener_module   (prompt_gxtal[GXTAL_W-1-:MOD_W]),
-      .bound_passed    (prompt_bound_passed),
-      .examined_present(prompt_examined_present),
-      .examined_time   (prompt_examined_time),
-      .examined_module (prompt_examined_module),
-      .examined_energy (prompt_examined_energy),
-      .examined_repeat (prompt_examined_repeat),
-      .complete        (prompt_complete),
-      .emit_mask       (prompt_emit),
-      .multiple        (prompt_multiple_window),
-      .truncated       (prompt_truncated_window)
+      .policy           (policy_reg),
+      .bound_passed     (prompt_bound_passed),
+      .examined_present (prompt_entry_present[SPAN-1:1]),
+      .examined_in_range(prompt_examined_in_range),
+      .examined_good    (prompt_examined_good),
+      .examined_repeat  (prompt_examined_repeat),
+      .examined_beats   (prompt_examined_beats),
+      .complete         (prompt_complete),
+      .emit_mask        (prompt_emit),
+      .multiple         (prompt_multiple_window),
+      .truncated        (prompt_truncated_window)
   );
 
-  // delayed engine: first buffered single at or after the key, and eight more
-  wire [          RSB_DEPTH-1:0] search_hit;
-  reg                            search_found;
-  reg  [      RSB_POINTER_W-1:0] search_offset;
-  wire [      RSB_POINTER_W-1:0] search_pointer;
-  wire [      RSB_POINTER_W-1:0] delayed_available;
-  wire [        RSB_INDEX_W-1:0] delayed_index;
-  wire [             EXAMINED:0] delayed_examined_present;
-  wire [(EXAMINED+1)*TIME_W-1:0] delayed_examined_time;
-  wire [     EXAMINED*MOD_W-1:0] delayed_examined_module;
-  wire [  EXAMINED*ENERGY_W-1:0] delayed_examined_energy;
-  wire [           EXAMINED-1:0] delayed_examined_repeat;
-  wire                           delayed_bound_passed;
-  wire                           delayed_complete;
-  wire [           EXAMINED-1:0] delayed_emit;
-  wire                           delayed_multiple_window;
-  wire                           delayed_truncated_window;
+  // Delayed candidates: a shift register from the delayed pointer. The pointer
+  // skips up to STARTS singles before the search key in one cycle, and the
+  // window may start at any of the first STARTS candidates, so a decision and
+  // the skip share a cycle. Skipping one single a cycle was too slow behind a
+  // cluster of openers.
+  reg  [                  ENTRY_W-1:0] delayed_entry_reg         [       0:RSB_DEPTH-1];
+  wire [                  ENTRY_W-1:0] delayed_extended          [0:RSB_DEPTH+STARTS-1];
+  reg  [            RSB_POINTER_W-1:0] delayed_pointer_reg;
+  wire [            RSB_POINTER_W-1:0] delayed_available;
+  wire [            RSB_POINTER_W-1:0] delayed_fill_offset;
+  wire [             DELAYED_SPAN-1:0] delayed_entry_present;
+  wire [                   TIME_W-1:0] step_limit;
+  wire                                 step_allowed;
+  wire [                   STARTS-1:0] delayed_early;
+  reg  [                   SKIP_W-1:0] delayed_skip;
+  wire                                 delayed_settled;
+  wire [                   STARTS-1:0] delayed_start_near;
+  wire [             DELAYED_SPAN-1:0] delayed_low_near;
+  wire [             DELAYED_SPAN-1:0] delayed_good;
+  wire [DELAYED_SPAN*DELAYED_SPAN-1:0] delayed_beats;
+  wire [      STARTS*(EXAMINED+1)-1:0] start_present;
+  wire [      STARTS*(EXAMINED+1)-1:0] start_in_range;
+  wire [          STARTS*EXAMINED-1:0] start_good;
+  wire [          STARTS*EXAMINED-1:0] start_repeat;
+  wire [ STARTS*EXAMINED*EXAMINED-1:0] start_beats;
+  reg  [                   EXAMINED:0] delayed_examined_present;
+  reg  [                   EXAMINED:0] delayed_examined_in_range;
+  reg  [                 EXAMINED-1:0] delayed_examined_good;
+  reg  [                 EXAMINED-1:0] delayed_examined_repeat;
+  reg  [        EXAMINED*EXAMINED-1:0] delayed_examined_beats;
+  wire [            RSB_POINTER_W-1:0] search_pointer;
+  wire                                 delayed_bound_passed;
+  wire                                 delayed_complete;
+  wire [                 EXAMINED-1:0] delayed_emit;
+  wire                                 delayed_multiple_window;
+  wire                                 delayed_truncated_window;
 
-  generate
-    for (slot = 0; slot < RSB_DEPTH; slot = slot + 1) begin : g_search
-      localparam [RSB_POINTER_W-1:0] OFFSET = slot;
-      wire [RSB_INDEX_W-1:0] index = free_pointer_reg[RSB_INDEX_W-1:0] + OFFSET[RSB_INDEX_W-1:0];
-      wire [TIME_W-1:0] distance = rsb_time_reg[index] - search_key;
-      assign search_hit[slot] = (OFFSET < rsb_count) && !distance[TIME_W-1];
-    end
-  endgenerate
+  assign delayed_available = write_pointer_reg - delayed_pointer_reg;
+  assign delayed_fill_offset = delayed_available - {{(RSB_POINTER_W - SKIP_W) {1'b0}}, delayed_skip};
 
-  integer search_entry;
+  // Without openers waiting, the next key is at least the bound.
+  assign step_limit = delay_empty ? bound_reg : search_key;
+  assign step_allowed = !delay_empty || bound_valid_reg;
 
-  always @* begin
-    search_found  = 1'b0;
-    search_offset = {RSB_POINTER_W{1'b0}};
-    for (search_entry = RSB_DEPTH - 1; search_entry >= 0; search_entry = search_entry - 1) begin
-      if (search_hit[search_entry]) begin
-        search_found  = 1'b1;
-        search_offset = search_entry[RSB_POINTER_W-1:0];
-      end
+  // Times rise in stream order, so the early candidates are a prefix.
+  always @* begin : delayed_start_select
+    integer start;
+    start = 0;
+    delayed_skip = STARTS[SKIP_W-1:0];
+    for (start = STARTS - 1; start >= 0; start = start - 1) begin
+      if (!delayed_early[start]) delayed_skip = start[SKIP_W-1:0];
     end
   end
 
-  assign search_pointer = search_found ? free_pointer_reg + search_offset : write_pointer_reg;
-  assign delayed_available = write_pointer_reg - search_pointer;
-  assign delayed_index = search_pointer[RSB_INDEX_W-1:0];
+  assign delayed_settled = !delayed_skip[SKIP_W-1];
+  assign search_pointer  = delayed_pointer_reg + {{(RSB_POINTER_W - SKIP_W) {1'b0}}, delayed_skip};
 
   generate
-    for (slot = 0; slot <= EXAMINED; slot = slot + 1) begin : g_delayed_examined
-      localparam [RSB_POINTER_W-1:0] OFFSET = slot;
-      wire [RSB_INDEX_W-1:0] index = delayed_index + OFFSET[RSB_INDEX_W-1:0];
-      assign delayed_examined_present[slot] = (OFFSET < delayed_available);
-      assign delayed_examined_time[slot*TIME_W+:TIME_W] = rsb_time_reg[index];
-      if (slot < EXAMINED) begin : g_follower
-        assign delayed_examined_module[slot*MOD_W+:MOD_W] = rsb_gxtal_reg[index][GXTAL_W-1-:MOD_W];
-        assign delayed_examined_energy[slot*ENERGY_W+:ENERGY_W] = rsb_energy_reg[index];
-        assign delayed_examined_repeat[slot] = rsb_repeat_reg[index];
+    // The register holds every buffered single from the delayed pointer on, so
+    // it never reads the buffer and the pointer drives no wide read mux.
+    for (slot = 0; slot < RSB_DEPTH + STARTS; slot = slot + 1) begin : g_delayed_extended
+      if (slot < RSB_DEPTH) begin : g_held
+        assign delayed_extended[slot] = delayed_entry_reg[slot];
+      end else begin : g_empty
+        assign delayed_extended[slot] = {ENTRY_W{1'b0}};
+      end
+    end
+
+    for (slot = 0; slot < RSB_DEPTH; slot = slot + 1) begin : g_delayed_shift
+      localparam [RSB_POINTER_W-1:0] POSITION = slot;
+
+      // one constant index per skip, to keep the shift a 5:1 mux
+      wire [ENTRY_W-1:0] shifted =
+          (delayed_skip == 3'd0) ? delayed_extended[slot] :
+          (delayed_skip == 3'd1) ? delayed_extended[slot+1] :
+          (delayed_skip == 3'd2) ? delayed_extended[slot+2] :
+          (delayed_skip == 3'd3) ? delayed_extended[slot+3] : delayed_extended[slot+4];
+
+      always @(posedge clk) begin
+        if (take && (delayed_fill_offset == POSITION)) delayed_entry_reg[slot] <= new_entry;
+        else delayed_entry_reg[slot] <= shifted;
+      end
+    end
+
+    for (slot = 0; slot < STARTS; slot = slot + 1) begin : g_delayed_start
+      wire [TIME_W-1:0] distance = delayed_entry_reg[slot][TIME_LSB+:TIME_W] - delay_head_key;
+      assign delayed_early[slot] = delayed_entry_present[slot] && step_allowed && earlier(
+          delayed_entry_reg[slot][TIME_LSB+:TIME_W], step_limit
+      );
+      assign delayed_start_near[slot] = ~|distance[TIME_W-1:WIN_W] &&
+          (distance[WIN_W-1:0] <= coinc_win);
+    end
+
+    for (slot = 0; slot < DELAYED_SPAN; slot = slot + 1) begin : g_delayed_entry
+      localparam [RSB_POINTER_W-1:0] POSITION = slot;
+      wire [NEAR_W-1:0] low_time = delayed_entry_reg[slot][TIME_LSB+:NEAR_W];
+      wire [ MOD_W-1:0] module_number = delayed_entry_reg[slot][MODULE_LSB+:MOD_W];
+      wire [NEAR_W-1:0] distance = low_time - delay_head_key[NEAR_W-1:0];
+
+      assign delayed_entry_present[slot] = (POSITION < delayed_available);
+      assign delayed_low_near[slot] = near_low(distance, coinc_win);
+      assign delayed_good[slot] = good_pair(
+          module_number, delay_head_gxtal[GXTAL_W-1-:MOD_W], separation_reg
+      );
+      for (rival = 0; rival < DELAYED_SPAN; rival = rival + 1) begin : g_beats
+        if (rival == slot) begin : g_self
+          assign delayed_beats[slot*DELAYED_SPAN+rival] = 1'b1;
+        end else if (rival > slot) begin : g_later_rival
+          assign delayed_beats[slot*DELAYED_SPAN+rival] =
+              (delayed_entry_reg[slot][ENERGY_LSB+:ENERGY_W] >=
+               delayed_entry_reg[rival][ENERGY_LSB+:ENERGY_W]);
+        end else begin : g_earlier_rival
+          assign delayed_beats[slot*DELAYED_SPAN+rival] = !delayed_beats[rival*DELAYED_SPAN+slot];
+        end
+      end
+    end
+
+    // window candidates for every start
+    for (start_slot = 0; start_slot < STARTS; start_slot = start_slot + 1) begin : g_start
+      wire [DELAYED_SPAN-1:0] far_seen;
+      for (slot = 0; slot < DELAYED_SPAN; slot = slot + 1) begin : g_far
+        if (slot <= start_slot) begin : g_before
+          assign far_seen[slot] = 1'b0;
+        end else begin : g_after
+          assign far_seen[slot] = far_seen[slot-1] | delayed_entry_reg[slot][FAR_BIT];
+        end
+      end
+      for (slot = 0; slot <= EXAMINED; slot = slot + 1) begin : g_examined
+        localparam ENTRY = start_slot + slot;
+        localparam BIT = start_slot * (EXAMINED + 1) + slot;
+        assign start_present[BIT] = delayed_entry_present[ENTRY];
+        assign start_in_range[BIT] = delayed_start_near[start_slot] && !far_seen[ENTRY] &&
+            delayed_low_near[ENTRY];
+        if (slot < EXAMINED) begin : g_follower
+          assign start_good[start_slot*EXAMINED+slot]   = delayed_good[ENTRY];
+          assign start_repeat[start_slot*EXAMINED+slot] = delayed_entry_reg[ENTRY][REPEAT_BIT];
+          for (rival = 0; rival < EXAMINED; rival = rival + 1) begin : g_beats
+            assign start_beats[(start_slot*EXAMINED+slot)*EXAMINED+rival] =
+                delayed_beats[ENTRY*DELAYED_SPAN+start_slot+rival];
+          end
+        end
       end
     end
   endgenerate
+
+  always @* begin : delayed_start_pick
+    integer start;
+    start                     = 0;
+    delayed_examined_present  = start_present[0+:EXAMINED+1];
+    delayed_examined_in_range = start_in_range[0+:EXAMINED+1];
+    delayed_examined_good     = start_good[0+:EXAMINED];
+    delayed_examined_repeat   = start_repeat[0+:EXAMINED];
+    delayed_examined_beats    = start_beats[0+:EXAMINED*EXAMINED];
+    for (start = 1; start < STARTS; start = start + 1) begin
+      if (delayed_skip == start[SKIP_W-1:0]) begin
+        delayed_examined_present  = start_present[start*(EXAMINED+1)+:EXAMINED+1];
+        delayed_examined_in_range = start_in_range[start*(EXAMINED+1)+:EXAMINED+1];
+        delayed_examined_good     = start_good[start*EXAMINED+:EXAMINED];
+        delayed_examined_repeat   = start_repeat[start*EXAMINED+:EXAMINED];
+        delayed_examined_beats    = start_beats[start*EXAMINED*EXAMINED+:EXAMINED*EXAMINED];
+      end
+    end
+  end
 
   assign delayed_bound_passed = closed_reg || (bound_valid_reg && past_window(
       bound_reg - delay_head_key, coinc_win
   ));
 
   bcp_coinc_window delayed_window (
-      .policy          (policy),
-      .min_mod_sep     (min_mod_sep),
-      .coinc_win       (coinc_win),
-      .opener_time     (delay_head_key),
-      .opener_module   (delay_head_gxtal[GXTAL_W-1-:MOD_W]),
-      .bound_passed    (delayed_bound_passed),
-      .examined_present(delayed_examined_present),
-      .examined_time   (delayed_examined_time),
-      .examined_module (delayed_examined_module),
-      .examined_energy (delayed_examined_energy),
-      .examined_repeat (delayed_examined_repeat),
-      .complete        (delayed_complete),
-      .emit_mask       (delayed_emit),
-      .multiple        (delayed_multiple_window),
-      .truncated       (delayed_truncated_window)
+      .policy           (policy_reg),
+      .bound_passed     (delayed_bound_passed),
+      .examined_present (delayed_examined_present),
+      .examined_in_range(delayed_examined_in_range),
+      .examined_good    (delayed_examined_good),
+      .examined_repeat  (delayed_examined_repeat),
+      .examined_beats   (delayed_examined_beats),
+      .complete         (delayed_complete),
+      .emit_mask        (delayed_emit),
+      .multiple         (delayed_multiple_window),
+      .truncated        (delayed_truncated_window)
   );
 
   // result queues: opener, base of the examined singles, pairs to emit
@@ -461,7 +701,6 @@ module bcp_coinc (
   wire                     prompt_result_free;
   wire                     delayed_result_free;
   wire                     prompt_decide;
-  wire                     prompt_advance;
   wire                     delayed_decide;
   wire                     prompt_take;
   wire                     delayed_take;
@@ -470,15 +709,17 @@ module bcp_coinc (
   assign prompt_decide = prompt_present && prompt_is_opener && prompt_complete &&
       (~|prompt_emit || prompt_result_free);
   assign prompt_advance = prompt_present && (!prompt_is_opener || prompt_decide);
-  assign delayed_decide = delay_head_valid && delayed_complete &&
+  assign delayed_decide = delay_head_valid && delayed_settled && delayed_complete &&
       (~|delayed_emit || delayed_result_free);
   assign delay_pop = delayed_decide;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      prompt_pointer_reg <= {RSB_POINTER_W{1'b0}};
-    end else if (prompt_advance) begin
-      prompt_pointer_reg <= prompt_pointer_reg + 1'b1;
+      prompt_pointer_reg  <= {RSB_POINTER_W{1'b0}};
+      delayed_pointer_reg <= {RSB_POINTER_W{1'b0}};
+    end else begin
+      if (prompt_advance) prompt_pointer_reg <= prompt_pointer_reg + 1'b1;
+      delayed_pointer_reg <= search_pointer;
     end
   end
 
@@ -537,8 +778,8 @@ module bcp_coinc (
       keep_offset = prompt_result_base - free_pointer_reg;
     if (delayed_result_valid && (delayed_result_base - free_pointer_reg < keep_offset))
       keep_offset = delayed_result_base - free_pointer_reg;
-    if (!delay_empty && (search_pointer - free_pointer_reg < keep_offset))
-      keep_offset = search_pointer - free_pointer_reg;
+    if (delayed_pointer_reg - free_pointer_reg < keep_offset)
+      keep_offset = delayed_pointer_reg - free_pointer_reg;
     free_pointer_next = free_pointer_reg + keep_offset;
   end
 
@@ -555,6 +796,12 @@ module bcp_coinc (
   // next pair of each result
   wire [RSB_INDEX_W-1:0] prompt_follower_index;
   wire [RSB_INDEX_W-1:0] delayed_follower_index;
+  wire [    GXTAL_W-1:0] prompt_follower_gxtal;
+  wire [   ENERGY_W-1:0] prompt_follower_energy;
+  wire [       DT_W-1:0] prompt_follower_time;
+  wire [    GXTAL_W-1:0] delayed_follower_gxtal;
+  wire [   ENERGY_W-1:0] delayed_follower_energy;
+  wire [       DT_W-1:0] delayed_follower_time;
   wire [     WORD_W-1:0] prompt_word;
   wire [     WORD_W-1:0] delayed_word;
 
@@ -563,23 +810,30 @@ module bcp_coinc (
   assign delayed_follower_index = delayed_result_base[RSB_INDEX_W-1:0] +
       {{(RSB_INDEX_W - OFFSET_W) {1'b0}}, delayed_pick};
 
+  assign prompt_follower_gxtal = rsb_entry_reg[prompt_follower_index][GXTAL_LSB+:GXTAL_W];
+  assign prompt_follower_energy = rsb_entry_reg[prompt_follower_index][ENERGY_LSB+:ENERGY_W];
+  assign prompt_follower_time = rsb_entry_reg[prompt_follower_index][TIME_LSB+:DT_W];
+  assign delayed_follower_gxtal = rsb_entry_reg[delayed_follower_index][GXTAL_LSB+:GXTAL_W];
+  assign delayed_follower_energy = rsb_entry_reg[delayed_follower_index][ENERGY_LSB+:ENERGY_W];
+  assign delayed_follower_time = rsb_entry_reg[delayed_follower_index][TIME_LSB+:DT_W];
+
   assign prompt_word = event_word(
       1'b0,
       prompt_result_gxtal,
       prompt_result_energy,
       prompt_result_key[DT_W-1:0],
-      rsb_gxtal_reg[prompt_follower_index],
-      rsb_energy_reg[prompt_follower_index],
-      rsb_time_reg[prompt_follower_index][DT_W-1:0]
+      prompt_follower_gxtal,
+      prompt_follower_energy,
+      prompt_follower_time
   );
   assign delayed_word = event_word(
       1'b1,
       delayed_result_gxtal,
       delayed_result_energy,
       delayed_result_key[DT_W-1:0],
-      rsb_gxtal_reg[delayed_follower_index],
-      rsb_energy_reg[delayed_follower_index],
-      rsb_time_reg[delayed_follower_index][DT_W-1:0]
+      delayed_follower_gxtal,
+      delayed_follower_energy,
+      delayed_follower_time
   );
 
   // seed, unwrapped stream time and marks
@@ -634,7 +888,7 @@ module bcp_coinc (
   assign mark_due = seeded_reg && bound_seen_reg &&
       ((!mark_lead[ABSOLUTE_W-1] && ((|mark_lead[ABSOLUTE_W-2:WIN_W]) ||
                                      (mark_lead[WIN_W-1:0] > coinc_win))) ||
-       (rsb_full && s_valid));
+       input_held_reg);
 
   // after the stream closes, a mark that is not due never will be
   assign mark_alive = seeded_reg && !(closed_late_reg && !mark_due);
@@ -765,7 +1019,18 @@ module bcp_coinc (
   assign delayed_truncated = delayed_truncated_reg;
   assign delay_overflow = delay_overflow_reg;
 
-  assign idle = closed_late_reg && rsb_empty && delay_empty && !prompt_result_valid &&
-      !delayed_result_valid && !mark_due && !gate_pending && !m_valid_reg;
+  // idle
+  reg idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      idle_reg <= 1'b0;
+    end else begin
+      idle_reg <= closed_late_reg && rsb_empty && delay_empty && !prompt_result_valid &&
+          !delayed_result_valid && !mark_due && !gate_pending && !m_valid_reg;
+    end
+  end
+
+  assign idle = idle_reg;
 
 endmodule

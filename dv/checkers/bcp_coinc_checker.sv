@@ -15,6 +15,7 @@ module bcp_coinc_checker (
     input logic [                 4:0] write_pointer,
     input logic [                 4:0] free_pointer,
     input logic [                 4:0] prompt_pointer,
+    input logic [                 4:0] delayed_pointer,
     input logic                        take,
     input logic                        delay_push,
     input logic                        delay_pop,
@@ -30,10 +31,11 @@ module bcp_coinc_checker (
 );
 
   localparam int TIME_W = `BCP_TIME_W;
-  localparam int RSB_DEPTH = 16;
+  localparam logic [5:0] RSB_DEPTH = 6'd16;
 
   logic [       4:0] rsb_count;
   logic [       4:0] prompt_offset;
+  logic [       4:0] delayed_offset;
   logic              idle_state;
   logic [TIME_W-1:0] single_time;
   logic [TIME_W-1:0] load_key;
@@ -49,12 +51,13 @@ module bcp_coinc_checker (
     return (distance != '0) && !distance[TIME_W-1];
   endfunction
 
-  assign rsb_count     = write_pointer - free_pointer;
-  assign prompt_offset = prompt_pointer - free_pointer;
-  assign idle_state    = (run_state == `BCP_STATE_IDLE);
-  assign single_time   = s_single[`BCP_SINGLE_TIME];
-  assign key_load      = mark_take || delayed_take || prompt_take;
-  assign load_key      = mark_take ? mark_key : delayed_take ? delayed_key : prompt_key;
+  assign rsb_count      = write_pointer - free_pointer;
+  assign prompt_offset  = prompt_pointer - free_pointer;
+  assign delayed_offset = delayed_pointer - free_pointer;
+  assign idle_state     = (run_state == `BCP_STATE_IDLE);
+  assign single_time    = s_single[`BCP_SINGLE_TIME];
+  assign key_load       = mark_take || delayed_take || prompt_take;
+  assign load_key       = mark_take ? mark_key : delayed_take ? delayed_key : prompt_key;
 
   // History within a run. The floor also follows the bound, so a gap of
   // more than 2^31 LSB between two singles does not alias.
@@ -89,6 +92,10 @@ module bcp_coinc_checker (
   // the prompt pointer stays between the free and the write pointer
   rsb_prompt_inside :
   assert property (@(posedge clk) disable iff (!rst_n) prompt_offset <= rsb_count);
+
+  // so does the delayed pointer
+  rsb_delayed_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) delayed_offset <= rsb_count);
 
   // delay buffer
   delay_no_overflow :
@@ -145,6 +152,7 @@ bind bcp_coinc bcp_coinc_checker coinc_checker (
     .write_pointer   (write_pointer_reg),
     .free_pointer    (free_pointer_reg),
     .prompt_pointer  (prompt_pointer_reg),
+    .delayed_pointer (delayed_pointer_reg),
     .take            (take),
     .delay_push      (delay_push),
     .delay_pop       (delay_pop),
