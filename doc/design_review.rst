@@ -5,8 +5,8 @@ The architecture was reviewed before design by reviewers who had not written
 it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second reading of the plan added DR-16 to DR-20.
 Each row gives the failing case, its severity, the fix taken into the
-specification and the test or run that covers it. A row whose unit is not built
-yet names the test that will cover it and says so.
+specification and the test or run that covers it. Tests named without a bench
+are top-level tests of ``dv/tests/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +24,7 @@ yet names the test that will cover it and says so.
      - high
      - The merge bound travels through the calibration stages with the data,
        and 512 LSB is taken off only at the re-sort.
-     - Not built yet (calibration unit).
+     - ``calib_resort_batch``
    * - DR-2
      - Two list bursts in flight both took their address from LIST_HEAD, which
        moves only on B, so the second overwrote the first.
@@ -45,8 +45,8 @@ yet names the test that will cover it and says so.
      - high
      - LOR binning orders the pair by the side of the view axis and takes the
        dt sign and ring pair from that order. The list word keeps lower-first.
-     - Not built yet (LOR unit). The worked examples in the specification
-       show the case.
+     - ``lor_index_wrap``, ``hist_model`` (the worked examples),
+       ``hist_out_of_range``
    * - DR-5
      - A triple within one window gave extra pairs under KILL_MULTIPLES and
        two LORs under MAX_ENERGY, and two hits in one crystal gave two counts
@@ -54,15 +54,15 @@ yet names the test that will cover it and says so.
      - high
      - KILL_MULTIPLES and MAX_ENERGY use non-overlapping windows, and a repeat
        hit in one crystal never opens or follows.
-     - ``same_crystal`` (repeat hit under TAKE_ALL_GOODS). The triple under each
-       policy is not covered yet.
+     - ``policy_triple``, ``same_crystal``, ``same_crystal_policies``,
+       ``policy_truncation``
    * - DR-6
      - RUN = 0 closed lanes that still held entries above B, so a node released
        a later single from a closed side first, or the sorters never flushed.
      - high
      - Closed means empty. After closing, a lane's bound follows its earliest
        entry.
-     - ``drain_burst`` (RUN = 0 part). The timeout part is not covered yet.
+     - ``drain_burst``, ``link_timeout_entries``
    * - DR-7
      - A module's clock jumped 1 ms forward, every word was a range error but
        still restarted the link timer, so the lane never timed out and froze
@@ -70,7 +70,7 @@ yet names the test that will cover it and says so.
      - high
      - Only a kept word restarts the timer, and the timer holds while a word
        waits.
-     - Not covered yet.
+     - ``clock_jump_forward``, ``clock_jump_back``
    * - DR-8
      - RUN shared a register with the datapath fields, so RUN = 0 during a run
        was refused or cleared the enables, and RUN = 1 while draining was
@@ -85,41 +85,41 @@ yet names the test that will cover it and says so.
      - high
      - One prompt and one delayed decision per cycle. Only windows with pairs
        use output cycles.
-     - Not covered yet (stress test).
+     - ``stress48`` (64 Mcps burst), coincidence ``throughput``
    * - DR-10
      - At 48 Mcps with a 4 ns window and fan 6, randoms and delays alone offer
        8 to 10 M increments/s, more than 8 read-modify-writes serve.
      - high
      - The stress scenario is a plausible mix offering at least 8 M/s, and
        above capacity the histogram path backpressures losslessly.
-     - Not built yet (histogrammer).
+     - ``stress48``, histogrammer ``throughput``, ``hist_same_word``
    * - DR-11
      - KILL_MULTIPLES and MAX_ENERGY miss the delayed-count target, and tau was
        undefined for integer LSB times.
      - high
      - The target is checked under TAKE_ALL_GOODS with tau = (W + 1) LSB over
        fan-allowed module pairs.
-     - Not covered yet (stress test).
+     - ``stress48`` (uncorrelated run)
    * - DR-12
      - Recounted at the library's flop area, the plan came to about 2.2 mm2.
      - high
      - 18-bit sorter time, latch register files for small arrays, the delay
        buffer and list FIFO as SRAM macros, and early synthesis.
-     - Not run yet (``make synth``).
+     - ``make synth``. The area is still above the target; see the README.
    * - DR-13
      - At 4 Mcps a forced sorter release happens about 2.6 times a lane-run and
        can make a later legal single late.
      - medium
      - DISORDER is exactly 256 ns, forced releases are counted and the residual
        risk is listed.
-     - Not covered yet (stress test).
+     - ``stress48``
    * - DR-14
      - A single dropped by the re-sort after the energy test was counted as
        accepted and as dropped.
      - medium
      - Accepted is counted at the re-sort output.
-     - Not built yet (calibration unit). The conservation check runs in every
-       top-level test.
+     - ``calibration``, ``calib_window_edges``. The conservation check runs in
+       every top-level test.
    * - DR-15
      - Words lost to a full list FIFO at the end of a drain left no loss
        marker, because no later word followed.
@@ -133,7 +133,7 @@ yet names the test that will cover it and says so.
      - high
      - A waiting word raises B no further than the earliest stored entry plus
        131,071 LSB.
-     - ``merge_stall_2us``
+     - ``merge_stall_2us``, ``merge_stall_two_entries``
    * - DR-17
      - A ring filled exactly looked empty, so the writer either overwrote
        unread words or stopped while software saw nothing to read.
@@ -147,7 +147,7 @@ yet names the test that will cover it and says so.
        overflowed their link buffers.
      - high
      - A closed side is left out of a node's output bound.
-     - ``closed_lane_silent_neighbour``
+     - ``closed_lane_silent_neighbour``, ``silence_100us``
    * - DR-19
      - With LINK_TIMEOUT at 1,000 us, one dead module held the merge so long
        that every healthy lane's next word was a range error, and all lanes
@@ -155,7 +155,7 @@ yet names the test that will cover it and says so.
      - high
      - LINK_TIMEOUT is limited to 120 us, so two timeouts in succession stay
        inside the 256 us range check.
-     - ``link_timeout_limit``
+     - ``link_timeout_limit``, ``dead_link``
    * - DR-20
      - Under the single-window policies a gap of more than 32 ms between
        openers wrapped the modulo compare against the last opener's time, and
@@ -163,4 +163,4 @@ yet names the test that will cover it and says so.
      - high
      - Each last-opener time has a valid bit, cleared once the stream bound
        passes that time plus W.
-     - ``opener_gap_40ms``
+     - ``opener_gap_40ms``, coincidence ``gap_40ms``

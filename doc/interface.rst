@@ -484,7 +484,8 @@ from T0. It trails the detectors' clock by the link, sorter and merge latency,
 normally less than 64 coarse ticks, and never leads it. A gate word is written
 ahead of the next pair or mark that leaves the unit, so it stands among the
 words decided around its time, and the testbench checks its position no
-closer than that. Per input, gate words keep edge order. An edge seen before
+closer than that. Per input, gate words keep edge order. Edges are recorded from the start of a
+run until the coincidence unit has finished its drain, and ignored in IDLE. An edge seen before
 the stream has a bound is held, one per input, and stamped with the first bound.
 A pulse shorter than two cycles may be missed, and an edge that comes while the
 previous edge of that input is still held is merged into it (the held word
@@ -958,14 +959,15 @@ set when a drain ends. LIST_LEVEL is set in every cycle in which
 LIST_LOSS is set when a list word is dropped. LINK is set when a lane times out
 or receives a link error word. DROP is set when a lane drops a word. BUS_ERROR
 is set on an AXI error response. ``irq`` is the OR of IRQ_STATUS AND IRQ_EN,
-registered. The status masks and the STATUS BUS_ERROR bit clear at the start of
+registered, so it follows the bits by one cycle. The status masks and the STATUS BUS_ERROR bit clear at the start of
 a run.
 
 Windows. CAL_DATA and LUT_DATA reach the calibration SRAM and the plane table at
 CAL_ADDR and LUT_ADDR. A read holds ``s_apb_pready`` low for 3 cycles, and a
 write completes without wait states while the table write finishes behind it.
 The unused upper bits of CAL_DATA and LUT_DATA are ignored on write and read as
-zero. A window access outside IDLE gets PSLVERR and leaves the address
+zero, and the offset read from CAL_DATA is not sign-extended. CAL_ADDR and
+LUT_ADDR can be read at any time. A window access outside IDLE gets PSLVERR and leaves the address
 unchanged.
 
 Concurrent requests

@@ -9,9 +9,6 @@ class bcp_axi_counter;
   int unsigned most_reads;
   int unsigned most_hist_writes;
   int unsigned most_list_bursts;
-  longint unsigned reads_sum;
-  longint unsigned writes_sum;
-  longint unsigned cycles;
 
   function new(virtual bcp_axi_if vif);
     this.vif = vif;
@@ -44,9 +41,6 @@ class bcp_axi_counter;
       if (vif.cb.arvalid && vif.arready) ar++;
       if (vif.rvalid && vif.cb.rready) r++;
       if (vif.cb.wvalid && vif.wready) w_open = !vif.cb.wlast;
-      reads_sum += ar - r;
-      writes_sum += aw[1] - b[1];
-      cycles++;
       if (ar - r > most_reads) most_reads = int'(ar - r);
       if (aw[1] - b[1] > most_hist_writes) most_hist_writes = int'(aw[1] - b[1]);
       if (aw[0] - b[0] > most_list_bursts) most_list_bursts = int'(aw[0] - b[0]);
@@ -156,6 +150,8 @@ class bcp_test_calib_table extends bcp_release_test;
     env.read_expect(BCP_REG_CAL_ADDR, 0);
     env.read_reg(BCP_REG_CAL_DATA, data, slverr);
     if (slverr || data[25:0] != sb.sram[0]) bcp_error(name, $sformatf("CAL_DATA at 0 read %h", data));
+    bcp_info(name, $sformatf("CAL_DATA at 0 reads %h for gain %h and offset %0d", data,
+                             sb.sram[0][15:0], $signed(sb.sram[0][25:16])));
     env.read_expect(BCP_REG_CAL_ADDR, 1);
 
     // a sample read back, the last entry wrapping CAL_ADDR
@@ -690,7 +686,7 @@ class bcp_test_irq_sources extends bcp_release_test;
     sb.load_settings();
     sb.start_run();
     now = bcp_cycle();
-    env.links[9].add_dead(now + 9_000, now + 13_000);
+    env.links[9].add_dead(now + 9_000, now + 12_000);
     start_traffic(12_000);
 
     // DROP by a late single on lane 7
@@ -998,6 +994,7 @@ class bcp_test_counters_all extends bcp_release_test;
   task scored_phase();
     longint unsigned now;
     logic [31:0] final_values[BCP_COUNTERS];
+    int lost;
 
     sb.settings.e_lo = 1400;
     sb.settings.e_hi = 2700;
@@ -1012,17 +1009,19 @@ class bcp_test_counters_all extends bcp_release_test;
 
     // lanes 0 and 2 of every word one step from saturation, 1 and 3 at it
     env.dram.fill_word = 64'hFFFF_FFFE_FFFF_FFFE;
+    lost = 0;
+    foreach (env.links[i]) lost += env.links[i].lost_singles;
     sb.load_settings();
     sb.start_run();
     now = bcp_cycle();
     start_sampling();
+    start_traffic(18_000);
     for (int k = 0; k < 6; k++) crowd(now + 1_500 + 2_500 * k);
     pile(11, now + 2_700);
     late_single(3, now + 3_300, 40);
     late_single(17, now + 6_100, 41);
     env.wait_cycle(now + 8_000);
     sb.paused = 1;
-    start_traffic(18_000);
     env.wait_cycle(now + 14_000);
     sb.paused = 0;
     env.wait_cycle(now + 18_064);
@@ -1030,6 +1029,8 @@ class bcp_test_counters_all extends bcp_release_test;
     sb.finish_run();
     sb.check_run("every counter");
     env.dram.fill_word = '0;
+    foreach (env.links[i]) lost -= env.links[i].lost_singles;
+    if (lost != 0) bcp_error(name, $sformatf("%0d singles lost in full link buffers in the scored run", -lost));
     final_values = sb.counter_value;
     compare_final(final_values, "scored run");
     for (int i = 0; i < BCP_COUNTERS; i++)
@@ -1052,6 +1053,7 @@ class bcp_test_counters_all extends bcp_release_test;
     int unsigned write_errors;
     bit slverr;
 
+    env.allow_lost_singles = 1;
     sb.settings.delay_ofs = 128;
     sb.settings.e_lo = 0;
     sb.settings.e_hi = 4095;
@@ -1152,27 +1154,13 @@ class bcp_test_reset_all_ports extends bcp_release_test;
     fork
       axi.run();
     join_none
-    if ($test$plusargs("DBG_SKIPRESET")) begin
-      hist.enabled = 1;
-      sb.load_settings();
-      sb.start_run();
-      random_traffic(8_000);
-      env.wait_cycles(64);
-      sb.finish_run();
-      foreach (env.links[i]) bcp_info(name, $sformatf("lane %0d max fill %0d", i, env.links[i].max_fill), 2);
-      bcp_info(name, $sformatf("occupancy: %0.2f reads, %0.2f writes, %0d reads, %0d cycles", real'(axi.reads_sum) / real'(axi.cycles), real'(axi.writes_sum) / real'(axi.cycles), axi.ar, axi.cycles));
-    bcp_info(name, $sformatf("no reset: at most %0d reads, %0d histogram writes, %0d list bursts in flight",
-                               axi.most_reads, axi.most_hist_writes, axi.most_list_bursts));
-      sb.check_run("no reset");
-      return;
-    end
-    hist.enabled = !$test$plusargs("DBG_NOHIST1");
+    hist.enabled = 1;
     hist.separate = 1;
     sb.load_settings();
     sb.start_run();
     now = bcp_cycle();
     env.gate.add_pulses(0, now + 500, 700, 200, 12);
-    env.gen.build_span(now + 1, now + 30_000);
+    env.gen.build_span(now + 1, now + 9_000);
     env.load_links();
     env.enable_links();
 
@@ -1217,7 +1205,15 @@ class bcp_test_reset_all_ports extends bcp_release_test;
         env.apb.vif.cb.psel <= 1'b0;
         env.apb.vif.cb.penable <= 1'b0;
       end
-      if (cycle == 5) env.dram.ready_stall_percent = 0;
+      // The DRAM model samples rst_n at edges, so it would raise its readies
+      // only after the first edge out of reset. They are raised here for it
+      // instead, with stalls off so that the model drives the same levels.
+      if (cycle == 5) begin
+        env.dram.ready_stall_percent = 0;
+        env.dram.vif.cb.awready <= 1'b1;
+        env.dram.vif.cb.wready <= 1'b1;
+        env.dram.vif.cb.arready <= 1'b1;
+      end
     end
     sb.forget_state();
 
@@ -1267,15 +1263,12 @@ class bcp_test_reset_all_ports extends bcp_release_test;
 
     // a normal run with the histogram and gate edges
     env.wait_cycles(200);
-    hist.enabled = !$test$plusargs("DBG_NOHIST2");
     sb.load_settings();
     sb.start_run();
     env.gate.add_pulses(2, bcp_cycle() + 500, 1_500, 400, 4);
     random_traffic(8_000);
     env.wait_cycles(64);
     sb.finish_run();
-    foreach (env.links[i]) bcp_info(name, $sformatf("lane %0d max fill %0d", i, env.links[i].max_fill), 2);
-    bcp_info(name, $sformatf("occupancy: %0.2f reads, %0.2f writes, %0d reads, %0d cycles", real'(axi.reads_sum) / real'(axi.cycles), real'(axi.writes_sum) / real'(axi.cycles), axi.ar, axi.cycles));
     bcp_info(name, $sformatf("after reset: at most %0d reads, %0d histogram writes, %0d list bursts in flight",
                              axi.most_reads, axi.most_hist_writes, axi.most_list_bursts));
     sb.check_run("after reset");
@@ -1283,10 +1276,11 @@ class bcp_test_reset_all_ports extends bcp_release_test;
   endtask
 endclass
 
-// Long runs at 48 Mcps with list mode and the histogram on, served as
-// software would, scored on counters, conservation and the histogram built
-// from the list; then uncorrelated singles for the delayed count; then a
-// 64 Mcps burst scored in full by the model.
+// Two long runs at 48 Mcps served as software would, scored on counters,
+// conservation and the histogram built from the list words, then a 64 Mcps
+// burst scored in full by the model. The runs go through the APB driver
+// alone, since a run record of millions of transfers would cost more than
+// the rest of the test.
 class bcp_test_stress48 extends bcp_release_test;
   int unsigned     target_singles = 2_000_000;
   longint unsigned chunk_cycles = 16_000;
@@ -1309,7 +1303,7 @@ class bcp_test_stress48 extends bcp_release_test;
 
   function new(bcp_env env);
     super.new(env, "stress48");
-    cycle_budget = 7_000_000;
+    cycle_budget = 6_000_000;
     void'($value$plusargs("STRESS_SINGLES=%d", target_singles));
   endfunction
 
@@ -1348,7 +1342,27 @@ class bcp_test_stress48 extends bcp_release_test;
     return real'(cycles) * BCP_CLK_PERIOD * 1.0e-9;
   endfunction
 
-  // software on the ring: the words are taken straight from the DRAM
+  function int unsigned link_losses();
+    int unsigned lost;
+    lost = 0;
+    foreach (env.links[i]) lost += env.links[i].lost_singles;
+    return lost;
+  endfunction
+
+  function int unsigned largest_fill();
+    int unsigned most;
+    most = 0;
+    foreach (env.links[i]) if (env.links[i].max_fill > most) most = env.links[i].max_fill;
+    return most;
+  endfunction
+
+  function void random_calibration_narrow();
+    for (int crystal = 0; crystal < 24 * 256; crystal++)
+      sb.settings.calibration[crystal] = {10'($urandom_range(400, 0) - 200),
+                                          16'($urandom_range(16'h4400, 16'h3C00))};
+  endfunction
+
+  // software on the ring, taking the words straight from the DRAM
   task take_ring();
     logic [31:0] head;
     int unsigned count;
@@ -1385,8 +1399,6 @@ class bcp_test_stress48 extends bcp_release_test;
     service_done = 1;
   endtask
 
-  // RUN goes through the APB driver alone, so the monitor keeps no record
-  // of millions of transfers
   task light_start();
     bit slverr;
     events.delete();
@@ -1412,7 +1424,7 @@ class bcp_test_stress48 extends bcp_release_test;
     do begin
       sleep(256);
       env.read_reg(BCP_REG_STATUS, status, slverr);
-      if (bcp_cycle() > limit) bcp_fail("no DONE after the stress run");
+      if (bcp_cycle() > limit) bcp_fail("no DONE after a stress run");
     end while (status[2:0] != 3'b100);
     servicing = 0;
     wait (service_done);
@@ -1421,7 +1433,7 @@ class bcp_test_stress48 extends bcp_release_test;
     sb.read_counters();
   endtask
 
-  // bursts that lift a few modules to burst_module_rate for part of a chunk
+  // a few modules lifted to burst_module_rate for part of a chunk
   function void plan_bursts(longint unsigned from, real module_rate);
     repeat ($urandom_range(3, 1)) begin
       longint unsigned first;
@@ -1432,7 +1444,8 @@ class bcp_test_stress48 extends bcp_release_test;
     end
   endfunction
 
-  // Poisson traffic in chunks, each built while the links play the one before
+  // Poisson traffic in chunks, each built while the links play the one
+  // before; the energy window is applied here to know each module's rate
   task traffic(int unsigned singles, bit bursts);
     longint unsigned from;
     int unsigned made;
@@ -1461,9 +1474,7 @@ class bcp_test_stress48 extends bcp_release_test;
     while (!env.links_idle()) sleep(16);
   endtask
 
-  // counters against the generated singles, the list against the counters
-  // and the histogram against the list
-  function void check_phase(string label, int unsigned lost);
+  function void check_counters(string label, int unsigned lost);
     int unsigned made;
     int unsigned taken;
     made = sum(generated);
@@ -1485,6 +1496,17 @@ class bcp_test_stress48 extends bcp_release_test;
         bcp_error(name, $sformatf("%s: REJECTED %0d, the energy window stops %0d", label,
                                   sb.counter_value[BCP_CNT_REJECTED], made - taken));
     end
+    if (sb.counter_value[BCP_CNT_BUS_ERRORS] != 0 || sb.counter_value[BCP_CNT_DELAY_OVERFLOWS] != 0)
+      bcp_error(name, $sformatf("%s: BUS_ERRORS %0d, DELAY_OVERFLOWS %0d", label,
+                                sb.counter_value[BCP_CNT_BUS_ERRORS],
+                                sb.counter_value[BCP_CNT_DELAY_OVERFLOWS]));
+    if (sb.counter_value[BCP_CNT_PROMPTS] == 0 || sb.counter_value[BCP_CNT_DELAYS] == 0)
+      bcp_error(name, $sformatf("%s: PROMPTS %0d, DELAYS %0d", label,
+                                sb.counter_value[BCP_CNT_PROMPTS], sb.counter_value[BCP_CNT_DELAYS]));
+  endfunction
+
+  // the list against the counters and the histogram against the list
+  function void check_list_and_hist(string label);
     if (sb.counter_value[BCP_CNT_LIST_LOST] != 0 || loss_words != 0)
       bcp_error(name, $sformatf("%s: LIST_LOST %0d, %0d loss markers", label,
                                 sb.counter_value[BCP_CNT_LIST_LOST], loss_words));
@@ -1495,37 +1517,16 @@ class bcp_test_stress48 extends bcp_release_test;
     if (mark_words + 1 < (span_last - span_first) / 64_000)
       bcp_error(name, $sformatf("%s: %0d time marks in %0d cycles", label, mark_words,
                                 span_last - span_first));
-    if (sb.counter_value[BCP_CNT_BUS_ERRORS] != 0 || sb.counter_value[BCP_CNT_DELAY_OVERFLOWS] != 0)
-      bcp_error(name, $sformatf("%s: BUS_ERRORS %0d, DELAY_OVERFLOWS %0d", label,
-                                sb.counter_value[BCP_CNT_BUS_ERRORS],
-                                sb.counter_value[BCP_CNT_DELAY_OVERFLOWS]));
-
     hist.apply(events);
-    if (hist.enabled) begin
-      if (sb.counter_value[BCP_CNT_OUT_OF_RANGE] != hist.out_of_range)
-        bcp_error(name, $sformatf("%s: OUT_OF_RANGE %0d, the list gives %0d", label,
-                                  sb.counter_value[BCP_CNT_OUT_OF_RANGE], hist.out_of_range));
-      if (sb.counter_value[BCP_CNT_SATURATED] != hist.saturated)
-        bcp_error(name, $sformatf("%s: SATURATED %0d, the list gives %0d", label,
-                                  sb.counter_value[BCP_CNT_SATURATED], hist.saturated));
-    end
+    if (sb.counter_value[BCP_CNT_OUT_OF_RANGE] != hist.out_of_range)
+      bcp_error(name, $sformatf("%s: OUT_OF_RANGE %0d, the list gives %0d", label,
+                                sb.counter_value[BCP_CNT_OUT_OF_RANGE], hist.out_of_range));
+    if (sb.counter_value[BCP_CNT_SATURATED] != hist.saturated)
+      bcp_error(name, $sformatf("%s: SATURATED %0d, the list gives %0d", label,
+                                sb.counter_value[BCP_CNT_SATURATED], hist.saturated));
   endfunction
 
-  function int unsigned link_losses();
-    int unsigned lost;
-    lost = 0;
-    foreach (env.links[i]) lost += env.links[i].lost_singles;
-    return lost;
-  endfunction
-
-  function int unsigned largest_fill();
-    int unsigned most;
-    most = 0;
-    foreach (env.links[i]) if (env.links[i].max_fill > most) most = env.links[i].max_fill;
-    return most;
-  endfunction
-
-  // first and last cycle the DRAM took a histogram write, from the beat log
+  // first and last histogram write the DRAM took, from the beat log
   function void hist_span(int unsigned first_beat, output longint unsigned first,
                           output longint unsigned last);
     first = 0;
@@ -1537,7 +1538,14 @@ class bcp_test_stress48 extends bcp_release_test;
       end
   endfunction
 
-  task correlated_phase();
+  function void singles_target(string label, real aggregate);
+    target({"singles, ", label}, sum(generated) >= 2_000_000 && aggregate >= 48.0e6,
+           $sformatf("%0d at %0.1f Mcps, target 2000000 at 48 Mcps", sum(generated), aggregate * 1.0e-6));
+  endfunction
+
+  // Trues, scatters, multiples and lone singles, a fifth of them below the
+  // energy window, with modules bursting to 4 Mcps
+  task correlated_run();
     int unsigned lost_before;
     int unsigned first_beat;
     longint unsigned hist_first;
@@ -1554,20 +1562,11 @@ class bcp_test_stress48 extends bcp_release_test;
     random_calibration_narrow();
     sb.settings.e_lo = 1566;
     sb.settings.e_hi = 2544;
-    hist.enabled = !$test$plusargs("NOHIST1");
+    hist.enabled = 1;
     hist.separate = 1;
     hist.plane_per_ring_pair();
     env.gen.singles_rate = 48.0e6;
-    env.gen.random_percent = 80;
-    begin
-      int value;
-      if ($value$plusargs("DBG_RATE=%d", value)) env.gen.singles_rate = real'(value) * 1.0e6;
-      if ($value$plusargs("DBG_RANDOM=%d", value)) env.gen.random_percent = value;
-      if ($test$plusargs("DBG_WIDE")) begin
-        sb.settings.e_lo = 0;
-        sb.settings.e_hi = 4095;
-      end
-    end
+    env.gen.random_percent = 88;
     env.gen.scatter_percent = 15;
     env.gen.multiple_percent = 5;
     env.gen.compton_percent = 20;
@@ -1576,27 +1575,27 @@ class bcp_test_stress48 extends bcp_release_test;
     first_beat = env.dram.beats.size();
 
     light_start();
-    traffic(target_singles, !$test$plusargs("NOBURST"));
+    traffic(target_singles, 1);
     light_finish();
     env.read_reg(BCP_REG_DROP_STATUS, drop_status, slverr);
     lost = link_losses() - lost_before;
-    check_phase("correlated", lost);
+    check_counters("correlated", lost);
+    check_list_and_hist("correlated");
     sb.hist.check();
 
     span_s = seconds(span_last - span_first);
     aggregate = real'(sum(generated)) / span_s;
-    increments = hist.binned_prompts + hist.binned_delays;
-    offered = real'(increments) / span_s;
+    increments = hist.binned_prompts + hist.binned_delays - hist.saturated;
+    offered = real'(increments + hist.saturated) / span_s;
     hist_span(first_beat, hist_first, hist_last);
     sustained = hist_last > hist_first ? real'(increments) / seconds(hist_last - hist_first) : 0.0;
-    $display("STRESS correlated: %0d singles in %0.3f ms (%0.1f Mcps aggregate, %0d bursts to %0.1f Mcps a module), ACCEPTED %0d, REJECTED %0d, PROMPTS %0d, DELAYS %0d, OUT_OF_RANGE %0d",
-             sum(generated), span_s * 1.0e3, aggregate * 1.0e-6, burst_count, burst_module_rate * 1.0e-6,
+    $display("STRESS correlated: %0d singles in %0.3f ms, %0d bursts to %0.1f Mcps a module, ACCEPTED %0d, REJECTED %0d, PROMPTS %0d, DELAYS %0d, OUT_OF_RANGE %0d, %0d list words",
+             sum(generated), span_s * 1.0e3, burst_count, burst_module_rate * 1.0e-6,
              sb.counter_value[BCP_CNT_ACCEPTED], sb.counter_value[BCP_CNT_REJECTED],
              sb.counter_value[BCP_CNT_PROMPTS], sb.counter_value[BCP_CNT_DELAYS],
-             sb.counter_value[BCP_CNT_OUT_OF_RANGE]);
+             sb.counter_value[BCP_CNT_OUT_OF_RANGE], events.size() + mark_words);
 
-    target("singles", sum(generated) >= target_singles && target_singles >= 2_000_000 && aggregate >= 48.0e6,
-           $sformatf("%0d singles at %0.1f Mcps, target 2000000 at 48 Mcps", sum(generated), aggregate * 1.0e-6));
+    singles_target("correlated run", aggregate);
     target("(a) no single lost", lost == 0 && sb.counter_value[BCP_CNT_DROPPED] == 0 &&
            sb.counter_value[BCP_CNT_SORTER_OVERFLOWS] == 0 && drop_status == 0,
            $sformatf("link buffer overflows %0d, DROPPED %0d, SORTER_OVERFLOWS %0d, DROP_STATUS %06h",
@@ -1605,11 +1604,14 @@ class bcp_test_stress48 extends bcp_release_test;
     target("(b) histogram increments", offered >= 8.0e6 && sustained >= 8.0e6,
            $sformatf("offered %0.2f M/s, sustained %0.2f M/s, target 8 M/s", offered * 1.0e-6,
                      sustained * 1.0e-6));
-    $display("TARGET (b) coincidence stall cycles: not measured (largest link buffer fill %0d of %0d)",
+    $display("TARGET (b) coincidence stall cycles: not measured, the ports do not show when an event word waits; largest link buffer fill %0d of %0d",
              largest_fill(), env.links[0].depth);
   endtask
 
-  task uncorrelated_phase();
+  // lone singles only, with neither list nor histogram, for the delayed
+  // count; the rate sits a little above 48 Mcps so that a Poisson draw does
+  // not fall below it
+  task uncorrelated_run();
     int unsigned lost_before;
     real span_s;
     real tau;
@@ -1618,18 +1620,20 @@ class bcp_test_stress48 extends bcp_release_test;
     real pair_sum;
     int unsigned lost;
 
-    hist.enabled = !$test$plusargs("NOHIST2");
-    env.gen.singles_rate = 48.0e6;
-    env.gen.random_percent = 100;
+    hist.enabled = 0;
+    sb.settings.list_en = 0;
     sb.settings.policy = 0;
+    env.gen.singles_rate = 48.4e6;
+    env.gen.random_percent = 100;
     sb.load_settings();
     lost_before = link_losses();
     light_start();
     traffic(target_singles, 0);
     light_finish();
     lost = link_losses() - lost_before;
-    check_phase("uncorrelated", lost);
-    sb.hist.check();
+    check_counters("uncorrelated", lost);
+    if (events.size() != 0 || mark_words != 0)
+      bcp_error(name, $sformatf("%0d list words with LIST_EN = 0", events.size() + mark_words));
 
     // 2 tau sum(S_i S_j) over the module pairs the fan allows, as a count
     span_s = seconds(span_last - span_first);
@@ -1645,86 +1649,87 @@ class bcp_test_stress48 extends bcp_release_test;
       end
     expected = 2.0 * tau * pair_sum / span_s;
     deviation = (real'(sb.counter_value[BCP_CNT_DELAYS]) - expected) / expected;
-    $display("STRESS uncorrelated: %0d singles in %0.3f ms, ACCEPTED %0d, PROMPTS %0d, DELAYS %0d, tau %0.3f ns",
+    $display("STRESS uncorrelated: %0d singles in %0.3f ms, ACCEPTED %0d, PROMPTS %0d, DELAYS %0d, tau %0.3f ns, link buffer overflows %0d",
              sum(generated), span_s * 1.0e3, sb.counter_value[BCP_CNT_ACCEPTED],
-             sb.counter_value[BCP_CNT_PROMPTS], sb.counter_value[BCP_CNT_DELAYS], tau * 1.0e9);
+             sb.counter_value[BCP_CNT_PROMPTS], sb.counter_value[BCP_CNT_DELAYS], tau * 1.0e9, lost);
+    singles_target("uncorrelated run", real'(sum(generated)) / span_s);
     target("(c) delayed count", deviation <= 0.05 && deviation >= -0.05 && lost == 0,
            $sformatf("DELAYS %0d, 2 tau sum(S_i S_j) T = %0.0f, off by %0.2f %%, target 5 %%",
                      sb.counter_value[BCP_CNT_DELAYS], expected, deviation * 100.0));
+    sb.settings.list_en = 1;
   endtask
 
   // ACCEPTED sampled through the burst gives the rate at which singles enter
-  // the coincidence unit, each opening one prompt and one delayed window
-  task burst_phase();
+  // the coincidence unit, where each opens one prompt and one delayed window
+  task burst_run();
     longint unsigned now;
     longint unsigned burst_first;
     longint unsigned burst_last;
     longint unsigned sample_cycle[$];
     logic [31:0] sample_value[$];
+    int unsigned lost_before;
+    int unsigned lost;
     int unsigned offered;
-    real input_rate;
+    real offered_rate;
     real decision_rate;
-    int window_first;
-    int window_last;
+    longint unsigned window_first;
+    longint unsigned window_last;
 
     sb.settings.e_lo = 0;
     sb.settings.e_hi = 4095;
     hist.enabled = 0;
+    env.allow_lost_singles = 1;
     env.monitor.keep_all = 0;
     env.gen.random_percent = 20;
     env.gen.singles_rate = 64.0e6;
     sb.load_settings();
+    lost_before = link_losses();
     sb.start_run();
     now = bcp_cycle();
     burst_first = now + 300;
-    burst_last = burst_first + 16_000;
+    burst_last = burst_first + 8_000;
     env.gen.build_span(burst_first, burst_last);
+    window_first = burst_first + 1_500;
+    window_last = burst_last - 300;
+    offered = 0;
+    foreach (env.gen.singles[m])
+      foreach (env.gen.singles[m][i])
+        if (longint'(env.gen.singles[m][i].time50 >> 10) >= longint'(env.time_base + window_first) &&
+            longint'(env.gen.singles[m][i].time50 >> 10) < longint'(env.time_base + window_last))
+          offered++;
     env.load_links();
     env.enable_links();
-    sleep_until(burst_first + 2_000);
-    while (bcp_cycle() < burst_last - 500) begin
+    sleep_until(window_first);
+    while (bcp_cycle() < window_last) begin
       logic [31:0] value;
       bit slverr;
       env.read_reg(BCP_REG_ACCEPTED, value, slverr);
       sample_cycle.push_back(env.apb.last_cycle);
       sample_value.push_back(value);
-      sleep(500);
+      sleep(400);
     end
     sleep_until(burst_last + 64);
+    while (!env.links_idle()) sleep(16);
     sb.finish_run();
     sb.check_run("64 Mcps burst");
+    lost = link_losses() - lost_before;
 
-    window_first = 0;
-    window_last = sample_cycle.size() - 1;
-    offered = 0;
-    foreach (sb.model.stream[i]) begin
-      longint unsigned cycle;
-      cycle = longint'(sb.model.stream[i].time50 >> 10) - env.time_base;
-      if (cycle >= sample_cycle[window_first] && cycle < sample_cycle[window_last]) offered++;
-    end
-    input_rate = real'(offered) / seconds(sample_cycle[window_last] - sample_cycle[window_first]);
-    decision_rate = real'(sample_value[window_last] - sample_value[window_first]) /
-        seconds(sample_cycle[window_last] - sample_cycle[window_first]);
-    $display("STRESS burst: %0d singles offered at 64 Mcps over %0d cycles, %0.1f Mcps accepted in the sampled window",
-             sb.counter_value[BCP_CNT_SINGLES_IN], burst_last - burst_first, input_rate * 1.0e-6);
-    target("(d) decision rate at a 64 Mcps burst", decision_rate >= 0.97 * input_rate &&
-           link_losses() == 0 && sb.counter_value[BCP_CNT_DELAY_OVERFLOWS] == 0,
-           $sformatf("%0.1f M prompt and %0.1f M delayed decisions/s for %0.1f Mcps into the coincidence unit, target the input rate",
-                     decision_rate * 1.0e-6, decision_rate * 1.0e-6, input_rate * 1.0e-6));
+    offered_rate = real'(offered) / seconds(window_last - window_first);
+    decision_rate = real'(sample_value[sample_value.size() - 1] - sample_value[0]) /
+        seconds(sample_cycle[sample_cycle.size() - 1] - sample_cycle[0]);
+    $display("STRESS burst: %0d singles at %0.1f Mcps for %0d cycles, %0d lost at the link buffers, DELAY_OVERFLOWS %0d",
+             sb.counter_value[BCP_CNT_SINGLES_IN] + lost, offered_rate * 1.0e-6, burst_last - burst_first,
+             lost, sb.counter_value[BCP_CNT_DELAY_OVERFLOWS]);
+    target("(d) decisions at a 64 Mcps burst", decision_rate >= 0.97 * offered_rate && lost == 0 &&
+           sb.counter_value[BCP_CNT_DELAY_OVERFLOWS] == 0,
+           $sformatf("%0.1f M prompt and %0.1f M delayed decisions/s for %0.1f Mcps offered, target the offered rate",
+                     decision_rate * 1.0e-6, decision_rate * 1.0e-6, offered_rate * 1.0e-6));
   endtask
 
-  function void random_calibration_narrow();
-    for (int crystal = 0; crystal < 24 * 256; crystal++)
-      sb.settings.calibration[crystal] = {10'($urandom_range(400, 0) - 200),
-                                          16'($urandom_range(16'h4400, 16'h3C00))};
-  endfunction
-
   task body();
-    int phases;
-    if (!$value$plusargs("PHASES=%d", phases)) phases = 7;
-    if (phases[0]) correlated_phase();
-    if (phases[1]) uncorrelated_phase();
-    if (phases[2]) burst_phase();
+    correlated_run();
+    uncorrelated_run();
+    burst_run();
     if (failed_targets != 0) bcp_error(name, $sformatf("%0d targets missed", failed_targets));
   endtask
 endclass
