@@ -114,9 +114,9 @@ module bcp_lor (
   // stage 2: view and u_a
   reg                             valid2_reg;
   reg         [        SUM_W-1:0] ua2_reg;
+  reg                             a_first2_reg;
   reg         [       VIEW_W-1:0] view2_reg;
-  reg         [       RING_W-1:0] ring_a2_reg;
-  reg         [       RING_W-1:0] ring_b2_reg;
+  reg         [   LUT_ADDR_W-1:0] ring_pair2_reg;
   reg         [         DT_W-1:0] dt2_reg;
   reg                             delayed2_reg;
 
@@ -175,14 +175,14 @@ module bcp_lor (
   wire        [      INDEX_W-1:0] folded;
   wire signed [          SUM_W:0] difference;
   wire        [        SUM_W-1:0] ua;
+  wire                            a_first;
+  wire        [   LUT_ADDR_W-1:0] ring_pair;
 
   // stage 3 logic
-  wire                            a_first;
   wire        [        SUM_W-1:0] distance;
   wire signed [   POSITION_W-1:0] radial;
   wire signed [DT_SINOGRAM_W-1:0] dt_extended;
   wire signed [DT_SINOGRAM_W-1:0] dt_sinogram;
-  wire        [   LUT_ADDR_W-1:0] ring_pair;
 
   // stage 4 logic
   wire signed [       EDGE_W-1:0] dt_wide;
@@ -314,29 +314,31 @@ module bcp_lor (
     delayed1_reg <= s_token[`BCP_WORD_DELAYED];
   end
 
-  // stage 2: view and u_a = (2a - c) mod 768
+  // stage 2: view, u_a = (2a - c) mod 768, sinogram order
   assign wrap = (sum1_reg >= CRYSTALS);
   assign folded = wrap ? sum1_reg[INDEX_W-1:0] - CRYSTALS[INDEX_W-1:0] : sum1_reg[INDEX_W-1:0];
   assign difference = $signed({1'b0, index_a1_reg, 1'b0}) - $signed({2'b00, folded});
   assign ua         = difference[SUM_W] ? difference[SUM_W-1:0] + HALF_TURN[SUM_W-1:0] :
                                           difference[SUM_W-1:0];
+  assign a_first = (ua != {SUM_W{1'b0}}) && (ua < CRYSTALS);
+  assign ring_pair = a_first ? {ring_a1_reg, ring_b1_reg} : {ring_b1_reg, ring_a1_reg};
 
+  // The ring pair is registered here because it addresses the plane table in
+  // stage 3, and the 256:1 read mux behind it leaves no time for the order.
   always @(posedge clk) begin
-    ua2_reg      <= ua;
-    view2_reg    <= folded[INDEX_W-1:1];
-    ring_a2_reg  <= ring_a1_reg;
-    ring_b2_reg  <= ring_b1_reg;
-    dt2_reg      <= dt1_reg;
-    delayed2_reg <= delayed1_reg;
+    ua2_reg        <= ua;
+    a_first2_reg   <= a_first;
+    view2_reg      <= folded[INDEX_W-1:1];
+    ring_pair2_reg <= ring_pair;
+    dt2_reg        <= dt1_reg;
+    delayed2_reg   <= delayed1_reg;
   end
 
-  // stage 3: sinogram order, radial position, ToF coordinate, table read
-  assign a_first     = (ua2_reg != {SUM_W{1'b0}}) && (ua2_reg < CRYSTALS);
-  assign distance    = a_first ? ua2_reg : HALF_TURN[SUM_W-1:0] - ua2_reg;
+  // stage 3: radial position, ToF coordinate, table read
+  assign distance    = a_first2_reg ? ua2_reg : HALF_TURN[SUM_W-1:0] - ua2_reg;
   assign radial      = $signed({1'b0, distance}) + $signed(radial_offset_reg);
   assign dt_extended = $signed({dt2_reg[DT_W-1], dt2_reg});
-  assign dt_sinogram = a_first ? dt_extended : -dt_extended;
-  assign ring_pair   = a_first ? {ring_a2_reg, ring_b2_reg} : {ring_b2_reg, ring_a2_reg};
+  assign dt_sinogram = a_first2_reg ? dt_extended : -dt_extended;
 
   always @(posedge clk) begin
     radial3_reg  <= radial;
@@ -477,7 +479,7 @@ module bcp_lor (
   assign table_issue = lut_request & ~table_busy_reg & ~lut_done_reg & ~pipe_read;
   assign ram_enable  = pipe_read | table_issue;
   assign ram_write   = table_issue & lut_write;
-  assign ram_addr    = pipe_read ? ring_pair : lut_addr;
+  assign ram_addr    = pipe_read ? ring_pair2_reg : lut_addr;
 
   bcp_ram_1p #(
       .DEPTH    (LUT_DEPTH),

@@ -210,6 +210,9 @@ module bcp_regs (
   // run control
   reg     [             STATE_W-1:0] state_reg;
   reg     [             STATE_W-1:0] state_next;
+  reg                                idle_reg;
+  reg                                running_reg;
+  reg                                draining_reg;
   reg                                run_start;
   reg                                drain_end;
   wire                               run_write;
@@ -356,7 +359,7 @@ module bcp_regs (
 
     case (apb_address)
       `BCP_REG_ID: read_value = `BCP_ID_VALUE;
-      `BCP_REG_RUN: read_value[`BCP_RUN_RUN] = (state_reg == STATE_RUNNING);
+      `BCP_REG_RUN: read_value[`BCP_RUN_RUN] = running_reg;
       `BCP_REG_CONFIG: begin
         read_value[`BCP_CONFIG_LIST_EN]    = list_en_reg;
         read_value[`BCP_CONFIG_HIST_EN]    = hist_en_reg;
@@ -535,12 +538,12 @@ module bcp_regs (
   // access phase
   assign apb_access = s_apb_psel & s_apb_penable;
   assign apb_run_refused = (apb_address_reg == `BCP_REG_RUN) & apb_wdata_reg[`BCP_RUN_RUN] &
-      (state_reg == STATE_DRAINING);
+      draining_reg;
   assign apb_table_lut = (apb_address_reg == `BCP_REG_LUT_DATA);
   assign apb_table = (apb_address_reg == `BCP_REG_CAL_DATA) | apb_table_lut;
-  assign apb_table_refused = apb_table & (state_reg != STATE_IDLE);
+  assign apb_table_refused = apb_table & ~idle_reg;
   assign apb_error = apb_unmapped_reg | apb_table_refused | (apb_write_reg & (apb_read_only_reg |
-      apb_range_error_reg | (apb_idle_only_reg & (state_reg != STATE_IDLE)) | apb_run_refused));
+      apb_range_error_reg | (apb_idle_only_reg & ~idle_reg) | apb_run_refused));
   assign apb_complete = apb_access & ~table_hold;
   assign write_accept = apb_complete & apb_write_reg & ~apb_error;
 
@@ -620,34 +623,43 @@ module bcp_regs (
 
   always @* begin
     state_next = state_reg;
-    run_start  = 1'b0;
-    drain_end  = 1'b0;
+    run_start  = idle_reg & run_write & apb_wdata_reg[`BCP_RUN_RUN];
+    drain_end  = draining_reg & all_idle_reg & all_idle_last_reg;
 
     case (state_reg)
       STATE_IDLE: begin
-        if (run_write & apb_wdata_reg[`BCP_RUN_RUN]) begin
-          state_next = STATE_RUNNING;
-          run_start  = 1'b1;
-        end
+        if (run_start) state_next = STATE_RUNNING;
       end
       STATE_RUNNING: begin
         if (run_write & ~apb_wdata_reg[`BCP_RUN_RUN]) state_next = STATE_DRAINING;
       end
       STATE_DRAINING: begin
-        if (all_idle_reg & all_idle_last_reg) begin
-          state_next = STATE_IDLE;
-          drain_end  = 1'b1;
-        end
+        if (drain_end) state_next = STATE_IDLE;
       end
       default: state_next = STATE_IDLE;
     endcase
+  end
+
+  // Decoded copies of the state, registered with state_reg, drive the APB,
+  // table and counter logic. This keeps the state flop, which fans out to
+  // every unit, off the pready and register-write paths.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg     <= 1'b1;
+      running_reg  <= 1'b0;
+      draining_reg <= 1'b0;
+    end else begin
+      idle_reg     <= (state_next == STATE_IDLE);
+      running_reg  <= (state_next == STATE_RUNNING);
+      draining_reg <= (state_next == STATE_DRAINING);
+    end
   end
 
   // Only cycles spent draining count towards the end of the drain, and an
   // event still in the counter pipeline holds it off, so every event of the
   // run is counted before DONE.
   assign units_idle = merge_closed & coinc_idle & list_idle & hist_idle & axi_idle;
-  assign all_idle_next = (state_reg == STATE_DRAINING) & units_idle & ~event_pending;
+  assign all_idle_next = draining_reg & units_idle & ~event_pending;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -18,6 +18,9 @@ module bcp_regs_checker #(
     input logic                          lut_request,
     input logic                          lut_done,
     input logic [  `BCP_RUN_STATE_W-1:0] state,
+    input logic                          idle,
+    input logic                          running,
+    input logic                          draining,
     input logic                          run_start,
     input logic                          done,
     input logic                          done_irq,
@@ -51,6 +54,11 @@ module bcp_regs_checker #(
   draining_next :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == DRAINING |=> state == DRAINING || state == IDLE);
+
+  // the decoded copies used by the apb logic follow the state exactly
+  state_flags_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle == (state == IDLE) && running == (state == RUNNING) && draining == (state == DRAINING));
 
   run_start_from_idle :
   assert property (@(posedge clk) disable iff (!rst_n) run_start |-> state == IDLE);
@@ -144,6 +152,9 @@ bind bcp_regs bcp_regs_checker regs_checker (
     .lut_request  (lut_request),
     .lut_done     (lut_done),
     .state        (state_reg),
+    .idle         (idle_reg),
+    .running      (running_reg),
+    .draining     (draining_reg),
     .run_start    (run_start),
     .done         (done_reg),
     .done_irq     (irq_status_reg[`BCP_IRQ_DONE]),
