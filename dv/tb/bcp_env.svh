@@ -187,7 +187,11 @@ class bcp_env;
     limit = bcp_cycle() + max_cycles;
     forever begin
       read_reg(BCP_REG_STATUS, status, slverr);
-      if (!slverr && status[1:0] == `BCP_STATE_IDLE && status[2]) break;
+      if (!slverr && status[1:0] == `BCP_STATE_IDLE && status[2]) begin
+        // DONE waits for every burst and B response, so the memory side is quiet
+        if (!dram.idle()) bcp_fail("DONE while AXI transactions are still open");
+        break;
+      end
       if (bcp_cycle() >= limit) bcp_fail($sformatf("no DONE after %0d cycles", max_cycles));
       wait_cycles(64'(poll));
     end

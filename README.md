@@ -89,4 +89,4 @@ run in CI and all are killed but one that is waived as equivalent.
 | Calibration mutant share not in CI | Mutant M26 survives. Analysis shows it differs only in a state that cannot be reached, but neither eqy nor mcy has proved it, and the two allowed waivers are taken by M07 and M27. |
 | Tracker proof bounded | The exactly-once property of the 2-slot tracker is checked to depth 16 only. An unbounded proof with abc pdr did not finish. |
 | File length | `rtl/bcp_coinc.v` has about 1,000 lines and is not yet split. |
-| Not run | Coverage collection, `make pnr` and the gate-level simulation from X are not set up. CI takes about 25 minutes, above the 10-minute aim. |
+| Not run | Coverage collection, `make pnr` and the gate-level simulation from X are not set up. CI takes about 21 minutes on 8 cores, above the 10-minute aim; `stress48` alone takes about 5 minutes and the mutant builds about 8. |
