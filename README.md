@@ -66,7 +66,7 @@ CI runs `bash .ci/run`, which calls `make ci`.
 | Delayed count, uncorrelated 2.0 M singles, TAKE_ALL_GOODS | 135,519 against 135,373 predicted (0.11 %) | within 5 % | `make test TEST=stress48 SEED=1` |
 | Decisions at a 64 Mcps burst, TAKE_ALL_GOODS | 52.9 M prompt and 52.9 M delayed a second, singles lost at the links | 64 M/s | `make test TEST=stress48 SEED=1` |
 | Histogrammer capacity, 40-cycle reads, 30 % backpressure | 12.05 M increments/s | 8 M/s | `make test TEST=throughput BENCH=hist` |
-| Standard-cell area, SRAM macros excluded | 5.26 mm2 (3.32 mm2 without the buffers synthesis inserts) | 2.0 mm2 | `make synth` |
+| Standard-cell area, SRAM macros excluded | 5.35 mm2 (3.32 mm2 in a hierarchical mapping without buffers) | 2.0 mm2 | `make synth` |
 | SRAM macros | 1.05 mm2 in 6 macros | | `make synth` |
 | Worst setup slack, slow corner, before placement | -15.3 ns | 0 | `make synth` |
 
@@ -81,8 +81,8 @@ run in CI and all are killed but one that is waived as equivalent.
 
 | Issue | Detail |
 |---|---|
-| Area above target | `make synth` gives 5.26 mm2 of standard cells (3.32 mm2 without synthesis buffers) against 2.0 mm2. Applied so far: SRAM macros for the three named arrays, payload flops without reset, the 18-bit sorter time. The latch register files for small arrays, a narrower coincidence buffer and a smaller ingress lane are not done. |
-| Timing not met | After two rounds of re-pipelining (coincidence unit, ingress input register), `make synth` reports -15.3 ns at the slow corner before placement (first run -41.9 ns). The worst paths are the LOR plane-table read address (-15.3 ns), the coincidence repeat-hit check into the delay-buffer write (-9.9 ns) and the unbuffered run-state net from the register block (-5.1 ns). No placement was run, so the buffering of high-fanout nets is not reflected. |
+| Area above target | `make synth` gives 5.35 mm2 of standard cells (3.32 mm2 in a hierarchical mapping without buffers) against 2.0 mm2. Applied so far: SRAM macros for the three named arrays, payload flops without reset, the 18-bit sorter time. The latch register files for small arrays, a narrower coincidence buffer and a smaller ingress lane are not done. |
+| Timing not met | After two rounds of re-pipelining (coincidence unit, ingress input register, registered plane-table address, run-state flags), `make synth` reports -15.3 ns at the slow corner before placement (first run -41.9 ns). The worst paths are the 256:1 read of the LOR plane table, a flop array whose address bits drive about 580 loads unbuffered (-15.3 ns), the coincidence repeat-hit check into the delay-buffer write (-10.2 ns) and the run-state net of the register block into the merge and ingress (-4.1 ns). No placement was run, so the buffering of high-fanout nets is not reflected. |
 | Decision rate at 64 Mcps | The coincidence unit sustains about 0.83 singles a cycle under TAKE_ALL_GOODS, so a 64 Mcps burst backs up into the link buffers (`stress48`, target d). KILL_MULTIPLES and MAX_ENERGY reach 63.1 M/s. `stress48` is listed in `dv/tests/known_issues.list` and runs in CI without failing it. |
 | Coincidence stall cycles not measured | `stress48` cannot see from the ports when an event word waits for the histogram path, so it prints the figure as not measured. |
 | One hot histogram word | Increments that all hit one word are served at about one per 30 cycles, because a word is held while its write awaits B. A source that concentrates on one word backpressures the links, which can then overflow. |
