@@ -43,10 +43,26 @@ A timestamp has 50 bits, a 40-bit coarse count of ``clk`` periods and a 10-bit
 fine count, so one LSB is 15.625 ns / 1024 = 15.26 ps. Inside the block a time
 is the low 32 bits of the timestamp (coarse bits 21..0 and the fine bits).
 Times are compared modulo 2^32: a is earlier than b when (b - a) mod 2^32 lies
-in [1, 2^31). The rule holds while every live time lies within 32 ms of every
-other, which the ingress range check and the link timeout guarantee. The
-absolute coarse time is rebuilt only where a word carries it (time marks and
-gate words).
+in [1, 2^31). The absolute coarse time is rebuilt only where a word carries it
+(time marks and gate words).
+
+The coarse timestamp counts this block's own clock, so the block keeps a run
+clock R, a time that advances by 1,024 LSB every cycle. At the start of a run,
+singles and heartbeats wait in the lanes' input registers until R is set. The
+first cycle of the run in which an enabled lane holds a single or a heartbeat
+in its input register is the seed cycle, and that word (the lowest such lane on
+a tie) is the run's seed. In the cycle after the seed cycle R equals the seed's
+time, and from then on every lane checks its words against R. Link error words
+do not wait for R and never seed it.
+
+The range check against R keeps every time that enters the block within 2^24
+LSB (256 us) of R. The merge compares times modulo 2^27, which is exact while
+the live times in it lie within 2^26 LSB of each other. Entering times can lie
+2^25 LSB apart, and lanes that hold the merge until their link timeouts (120 us
+at most, so two in succession stay under 2^24 LSB) add less than 2^24, so the
+rule holds whenever the link timer is enabled. With LINK_TIMEOUT = 0 a lane that falls silent without
+heartbeats stalls the merge, and words that then wait more than 256 us become
+range errors.
 
 Ports
 -----
@@ -293,38 +309,43 @@ cycle, so it never depends on the offered word. The word is checked and stored
 from the register, one cycle after its transfer.
 
 Each lane keeps a bound B, the time below which it will output nothing more. B
-starts undefined at the start of a run and never falls. The first word of the
-run on a lane seeds it: a heartbeat sets B to its time, and a single sets B to
-its time minus DISORDER and is stored. For every later word:
+starts undefined at the start of a run and never falls. Every single and
+heartbeat is first checked against the run clock R. A word with
+(t - R + 2^24) mod 2^32 >= 2^25, where t is the word's time, lies 2^24 LSB or
+more ahead of R or more than 2^24 LSB behind it and is a range error: a single
+is dropped, counted as dropped and sets the drop status bit, and a heartbeat is
+discarded. The first word of the run on a lane that passes the range check
+seeds B: a heartbeat sets B to its time, and a single sets B to its time minus
+DISORDER and is stored. For every later word that passes it:
 
 .. list-table::
    :header-rows: 1
 
    * - Word
-     - Condition (t is the word's time)
+     - Condition
      - Outcome
    * - single
      - (t - B) mod 2^32 in [2^31, 2^32)
      - late: dropped, counted as dropped, drop status bit set
    * - single
-     - (t - B) mod 2^32 in [2^24, 2^31)
-     - range error: dropped, counted as dropped, drop status bit set
-   * - single
      - otherwise
-     - stored in the sorter, B rises to t - DISORDER
+     - stored in the sorter, B rises to t - DISORDER if that is later
    * - heartbeat
-     - (t - B) mod 2^32 in [2^24, 2^32)
-     - discarded
-   * - heartbeat
-     - otherwise
+     - t later than B
      - B rises to t
+   * - heartbeat
+     - otherwise
+     - discarded
    * - link error
      - any, on an enabled lane
      - discarded, link error status bit set
 
 A word is kept when it is stored or raises B, so a heartbeat at exactly B is
-not kept. A link error word never seeds a lane. A far word that waits in the input register is checked against B as it
-stands when it leaves the register, so its outcome can depend on timing. Every single of a run is counted
+not kept, and a range error is never kept. A lane whose words are all range
+errors has no bound, or a bound that stops rising, so it holds the merge until
+its link timer closes it. A word that waits in the input register is checked
+against R as it stands when it leaves the register, so the outcome of a word
+near the range limit can depend on timing. Every single of a run is counted
 once in SINGLES_IN, including dropped ones.
 
 The sorter holds 8 entries in time order, equal times in arrival order. Its
@@ -465,8 +486,8 @@ their openers. Every pair carries its crystals in list order (the lower global
 crystal first, called A), dt = t_B - t_A with the opener's time taken as t_y + D
 for a delayed pair, and both calibrated energies.
 
-Time marks. The first word kept in the run by any lane (the lowest lane on a
-tie of cycles) gives the seed coarse time T0. Marks fall at the coarse times
+Time marks. The coarse time of the run's seed (see Clock, reset and time) is
+T0. Marks fall at the coarse times
 T0 + k x 64,000 (k = 0, 1, ...), every 1 ms, and carry the 40-bit coarse time.
 The key of a mark is its time with a zero fine part. A mark is emitted once the
 stream bound is later than its key plus W. After the merged stream has closed,
@@ -673,13 +694,18 @@ sequential application of the increments in token order with saturation at
 every step.
 
 The histogrammer reads a word (ARLEN 0, one ID, so data returns in order),
-applies the increments gathered for it and writes it back (AWLEN 0). Software
-must keep the histogram and the list ring apart; where they overlap the outcome
-is undefined. A read error response drops the increments gathered for that word,
-counts them in SATURATED and skips its write, so with read errors the final
-bins of the words concerned depend on timing. A write error is counted in
-BUS_ERRORS, and the increments of that write are lost without a count in
-SATURATED. Delays never subtract in SEPARATE mode. The
+applies the increments gathered for it and writes it back (AWLEN 0). A word
+whose earlier write still awaits its B response is not read again. The
+increments for it take the data of the youngest such write, and their own write
+follows that one on the same AWID. The memory must therefore commit writes with
+one AWID to one address in issue order, as AXI requires of every interconnect
+and slave. Software must keep the histogram and the list ring apart; where they
+overlap the outcome is undefined. A read error response drops the increments
+gathered for that word, counts them in SATURATED and skips its write, so with
+read errors the final bins of the words concerned depend on timing. A write
+error is counted in BUS_ERRORS. The increments of that write are lost without a
+count in SATURATED unless a later write of the same word took its data, so with
+write errors too the final bins of the word depend on timing. Delays never subtract in SEPARATE mode. The
 histogram must be cleared by software before a run.
 
 AXI usage
@@ -688,7 +714,8 @@ AXI usage
 The list writer uses AWID 0 and bursts of 1 to 16 beats; the histogrammer uses
 AWID 1 and ARID 1 with single beats. AW requests of the two writers are granted
 round-robin per burst, and W data follows AW order. B responses are routed by
-BID. Every beat has WSTRB all ones. An error response (SLVERR or DECERR) on B or
+BID. Two writes with one AWID to one address must be committed in issue order.
+Every beat has WSTRB all ones. An error response (SLVERR or DECERR) on B or
 R is counted in BUS_ERRORS, sets the BUS_ERROR status bit and raises the
 BUS_ERROR interrupt source. No burst crosses a 4 KB boundary. The block keeps
 at most 4 list bursts and 8 histogram writes in flight.
@@ -988,8 +1015,10 @@ Concurrent requests
      - granted round-robin per burst; the order is otherwise free
    * - A histogram write and a list burst to one address
      - undefined; software keeps the regions apart
-   * - A histogram read of a word whose write awaits its B response
-     - never issued; the increment waits for the B response
+   * - An increment for a word whose write awaits its B response
+     - no read is issued; the increment takes the data of the youngest such write, and its write follows that one
+   * - A B response for a write in the cycle an increment takes that write's data
+     - the increment takes the data, and the B response is handled as usual
    * - An APB read and a counter event in its setup or access cycle
      - the read returns the value before the event
    * - RUN = 0 takes effect while a run word waits in a lane's input register
@@ -1002,31 +1031,53 @@ Unit boundaries
 
 The units connect in ``bcp_top``. A single record is 57 bits: time (56..25),
 module (24..20), crystal (19..12) and energy (11..0), so bits 24..12 are the
-global crystal. Every stream between ingress, merge and coincidence carries
-``valid``, ``single``, ``ready``, ``bound``, ``bound_valid`` and ``closed``.
-The run state is shared as a 2-bit code (0 IDLE, 1 RUNNING, 2 DRAINING). Event
+global crystal. Inside the merge a single record is 52 bits, with the low 27
+time bits in bits 51..25 and the other fields as above, and bounds are 27 bits.
+Every stream between ingress, merge and coincidence carries ``valid``,
+``single``, ``ready``, ``bound``, ``bound_valid`` and ``closed``. The run state
+is shared as a 2-bit code (0 IDLE, 1 RUNNING, 2 DRAINING), and every unit, and
+every lane, takes its own registered copy of it from the register block. Event
 outputs are one-cycle pulses that the register block counts. Handshake outputs
 are gated with ``rst_n`` once, in ``bcp_top``.
+
+``bcp_top`` holds the run's seed and the run clock. In the seed cycle it takes
+the time of the lowest lane that raises ``seed_request``, and from the next
+cycle it drives ``run_clock[31:0]`` with ``run_clock_valid`` high to every lane
+and to the merge, and ``seed_valid`` (a one-cycle pulse) and
+``seed_coarse[39:0]`` to the coincidence unit. Both are cleared in IDLE.
 
 ``bcp_ingress`` (parameter ``MODULE_ID``): ``clk``, ``rst_n``,
 ``s_axis_tdata[63:0]``, ``s_axis_tuser[7:0]``, ``s_axis_tvalid``,
 ``s_axis_tready``, ``run_state[1:0]``, ``module_en``, ``link_timeout[6:0]``,
-``us_tick``, ``m_valid``, ``m_single[56:0]``, ``m_ready``, ``m_bound[31:0]``,
-``m_bound_valid``, ``m_closed``, ``seed_valid``, ``seed_coarse[39:0]``,
-``single_in``, ``drop``, ``overflow``, ``timeout``, ``link_error``. In IDLE a
-lane reports no head, no bound and not closed. ``seed_valid`` pulses with the
-lane's first kept word of a run.
+``us_tick``, ``run_clock[31:0]``, ``run_clock_valid``, ``m_valid``,
+``m_single[51:0]``, ``m_ready``, ``m_bound[26:0]``, ``m_bound_valid``,
+``m_closed``, ``seed_request``, ``seed_time[49:0]``, ``single_in``, ``drop``,
+``overflow``, ``timeout``, ``link_error``. In IDLE a lane reports no head, no
+bound and not closed. ``seed_request`` is high while ``run_clock_valid`` is low
+and the lane's input register holds a single or a heartbeat of the run, and
+``seed_time`` is then that word's time.
 
 ``bcp_merge_node``: ``clk``, ``rst_n``, ``s_left_valid``,
-``s_left_single[56:0]``, ``s_left_ready``, ``s_left_bound[31:0]``,
+``s_left_single[51:0]``, ``s_left_ready``, ``s_left_bound[26:0]``,
 ``s_left_bound_valid``, ``s_left_closed``, the same for ``s_right_*``, and
 ``m_valid``, ``m_single``, ``m_ready``, ``m_bound``, ``m_bound_valid``,
 ``m_closed``. The output single, bound, bound valid and closed flag are
 registered.
 
-``bcp_merge``: ``clk``, ``rst_n``, ``s_valid[23:0]``, ``s_single[24*57-1:0]``,
-``s_ready[23:0]``, ``s_bound[24*32-1:0]``, ``s_bound_valid[23:0]``,
-``s_closed[23:0]`` (lane i at slice i) and the ``m_*`` stream of one node.
+``bcp_merge``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``run_clock[31:0]``,
+``run_clock_valid``, ``s_valid[23:0]``, ``s_single[24*52-1:0]``,
+``s_ready[23:0]``, ``s_bound[24*27-1:0]``, ``s_bound_valid[23:0]``,
+``s_closed[23:0]`` (lane i at slice i), and ``m_valid``, ``m_single[56:0]``,
+``m_ready``, ``m_bound[31:0]``, ``m_bound_valid`` and ``m_closed``, with the
+32-bit times rebuilt after the root.
+
+``bcp_latch_rf`` (parameters ``DEPTH``, ``WIDTH``): ``clk``, ``wr_en``,
+``wr_addr``, ``wr_data[WIDTH-1:0]``, ``rd_en``, ``rd_addr``,
+``rd_data[WIDTH-1:0]`` and ``rows[DEPTH*WIDTH-1:0]`` (row i at slice i). It is
+the register file for arrays written once and read many times. A write
+requested in cycle N is stored in cycle N+1. A row must not be read, through
+``rd_data`` or ``rows``, in cycle N+1; from cycle N+2 it holds the new data
+until its next write. The contents are undefined after reset.
 
 ``bcp_coinc``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``coinc_win[10:0]``,
 ``delay_ofs[7:0]``, ``policy[1:0]``, ``min_mod_sep[3:0]``, the ``s_*`` stream,
@@ -1035,7 +1086,8 @@ registered.
 ``delayed_pair``, ``prompt_multiple``, ``delayed_multiple``,
 ``prompt_truncated``, ``delayed_truncated``, ``delay_overflow``, and ``idle``
 (nothing held, the input closed, nothing offered). ``seed_valid`` pulses once a
-run, in the cycle the first word is kept.
+run, in the cycle after the seed cycle, with the seed's coarse time on
+``seed_coarse``.
 
 ``bcp_list``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``list_en``,
 ``list_base[31:0]``, ``list_size[31:0]``, ``list_tail[31:0]``, ``s_valid``,
@@ -1060,6 +1112,10 @@ the histogram write slave ``s_hist_awvalid``, ``s_hist_awready``,
 ``bus_error_read``; and ``idle`` (no write awaiting W data).
 
 ``bcp_regs``: ``clk``, ``rst_n``, the ``s_apb_*`` slave, ``run_state[1:0]``,
+``lane_run_state[47:0]`` (lane i at bits 2i+1..2i), ``unit_run_state[13:0]``
+(merge, calibration, coincidence, LOR binning, histogrammer, list writer and
+AXI arbiter, in that order from bit 0, two bits each), all registered copies of
+the run state,
 ``us_tick``, every configuration field by its register name in lower case
 (``list_en``, ``hist_en``, ``delay_mode``, ``module_en[23:0]``,
 ``link_timeout[6:0]``, ``coinc_win[10:0]``, ``delay_ofs[7:0]``,

@@ -27,6 +27,7 @@
 `define BCP_DISORDER 32'd16777
 `define BCP_SORT_SPAN 32'd131071
 `define BCP_RANGE_LIMIT 32'd16777216
+`define BCP_RUN_CLOCK_STEP 32'd1024
 `define BCP_MARK_PERIOD 40'd64000
 
 // single record {time, module, crystal, energy}
@@ -36,6 +37,12 @@
 `define BCP_SINGLE_XTAL 19:12
 `define BCP_SINGLE_GXTAL 24:12
 `define BCP_SINGLE_ENERGY 11:0
+
+// merge record {time[26:0], module, crystal, energy} and merge bound
+`define BCP_MERGE_TIME_W 27
+`define BCP_MERGE_SINGLE_W 52
+`define BCP_MERGE_SINGLE_TIME 51:25
+`define BCP_SEED_TIME_W 50
 
 // list word and coincidence token
 `define BCP_WORD_W 64
@@ -61,6 +68,16 @@
 `define BCP_STATE_IDLE 2'd0
 `define BCP_STATE_RUNNING 2'd1
 `define BCP_STATE_DRAINING 2'd2
+
+// registered run-state copies, two bits each in unit_run_state
+`define BCP_UNIT_COPIES 7
+`define BCP_COPY_MERGE 0
+`define BCP_COPY_CALIB 1
+`define BCP_COPY_COINC 2
+`define BCP_COPY_LOR 3
+`define BCP_COPY_HIST 4
+`define BCP_COPY_LIST 5
+`define BCP_COPY_AXI 6
 
 // policy
 `define BCP_POLICY_W 2
