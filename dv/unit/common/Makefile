@@ -18,6 +18,9 @@ MACRO_FLAGS = $(ROOT)/mk/lint_waivers.vlt +define+FUNCTIONAL -GUSE_MACRO=1 \
 	-v $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
 
 # configuration: module and parameters
+latch_rf_8x38 := bcp_latch_rf -GDEPTH=8 -GWIDTH=38
+latch_rf_5x7 := bcp_latch_rf -GDEPTH=5 -GWIDTH=7
+latch_rf_8x38_latches := bcp_latch_rf -GDEPTH=8 -GWIDTH=38 -GUSE_LATCHES=1
 sorter_8x18 := bcp_sorter -GDEPTH=8 -GKEY_W=18 -GDATA_W=24
 sorter_5x6 := bcp_sorter -GDEPTH=5 -GKEY_W=6 -GDATA_W=8
 fifo_4x20 := bcp_fifo -GDEPTH=4 -GWIDTH=20
@@ -34,10 +37,15 @@ ram_2p_128x64_macro := bcp_ram_2p -GDEPTH=128 -GWIDTH=64 $(MACRO_FLAGS)
 ram_2p_128x20_macro := bcp_ram_2p -GDEPTH=128 -GWIDTH=20 $(MACRO_FLAGS)
 ram_2p_64x64_macro := bcp_ram_2p -GDEPTH=64 -GWIDTH=64 $(MACRO_FLAGS)
 
-CONFIGS := sorter_8x18 sorter_5x6 fifo_4x20 fifo_2x1 fifo_16x72 \
+CONFIGS := latch_rf_8x38 latch_rf_5x7 latch_rf_8x38_latches sorter_8x18 sorter_5x6 \
+	fifo_4x20 fifo_2x1 fifo_16x72 \
 	ram_1p_6144x32 ram_1p_200x20 ram_1p_6144x32_macro ram_1p_200x20_macro \
 	ram_1p_256x64_macro ram_2p_128x64 ram_2p_100x12 ram_2p_128x64_macro \
 	ram_2p_128x20_macro ram_2p_64x64_macro
+
+# submodules of a module under test, with their checkers
+USES_bcp_latch_rf := rtl/bcp_clock_gate.v
+USES_bcp_sorter := rtl/bcp_latch_rf.v rtl/bcp_clock_gate.v dv/checkers/bcp_latch_rf_checker.sv
 
 SOURCES := $(wildcard $(ROOT)/rtl/*.v $(ROOT)/rtl/*.vh $(ROOT)/dv/checkers/*.sv *.sv)
 
@@ -51,6 +59,7 @@ $(BUILD_DIR)/%/Vtb: $(SOURCES)
 	verilator $(VERILATOR_FLAGS) -Mdir $(@D) -o Vtb \
 	  --top-module tb_$(firstword $($*)) $(wordlist 2,99,$($*)) \
 	  $(ROOT)/rtl/$(firstword $($*)).v \
+	  $(addprefix $(ROOT)/,$(USES_$(firstword $($*)))) \
 	  $(ROOT)/dv/checkers/$(firstword $($*))_checker.sv \
 	  tb_$(firstword $($*)).sv
 
