@@ -12,6 +12,12 @@ export SDC_FILE = $(BCP_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# Area script, and yosys's own adders in place of the flow's Kogge-Stone map,
+# which any non-empty SYNTH_OPERATIONS_ARGS replaces. Sizing and buffering for
+# timing are left to placement.
+export ABC_AREA = 1
+export SYNTH_OPERATIONS_ARGS = -extra-map +/techmap.v
+
 # macros the RAM wrappers can map to, kept in step with bcp_ram_1p and bcp_ram_2p
 BCP_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 BCP_SRAM_MACROS = \
