@@ -3,8 +3,14 @@
 hierarchy -check
 proc
 
-# latches outside the clock gate model, reported by their output nets
-select -set latches t:$*latch* t:$sr %u a:src=*/bcp_clock_gate.v:* %d %co:+[Q] w:* %i
+# Latches are allowed in bcp_latch_rf and in the bcp_clock_gate model of the
+# simulation build only. read_slang flattens the design, so these modules are
+# found by their source file.
+select -set latch_modules a:src=*/bcp_latch_rf.v:* a:src=*/bcp_clock_gate.v:* %u
+
+# latches elsewhere, reported by their output nets
+select -set latches t:$*latch* t:$sr %u @latch_modules %d %co:+[Q] w:* %i
+select -list @latches
 
 # loops, undriven and multiply driven nets
 check -assert
