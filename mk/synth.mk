@@ -12,7 +12,7 @@ SYNTH_FLOW = $(call flow_make,$(SYNTH_DIR)) NUM_CORES=$(SYNTH_CORES)
 # flow variables that syn/map.tcl repeats the mapping from
 MAP_VARS = LIB_FILES DONT_USE_CELLS LATCH_MAP_FILE SCRIPTS_DIR SYNTH_ARGS SYNTH_OPERATIONS_ARGS \
 	ABC_AREA ABC_DRIVER_CELL ABC_LOAD_IN_FF ABC_CLOCK_PERIOD_IN_PS TIEHI_CELL_AND_PORT \
-	TIELO_CELL_AND_PORT SYNTH_INSBUF MIN_BUF_CELL_AND_PORTS
+	TIELO_CELL_AND_PORT SYNTH_INSBUF MIN_BUF_CELL_AND_PORTS SYNTH_MEMORY_MAX_BITS
 
 .PHONY: synth synth-unit synth-clean flow-check
 flow-check:
@@ -30,7 +30,7 @@ synth-unit: pdk-check flow-check
 synth: pdk-check flow-check
 	@mkdir -p $(SYNTH_DIR)
 	$(SYNTH_FLOW) synth
-	@$(SYNTH_FLOW) -s print-SLOW_LIB_FILES print-TYP_LIB_FILES print-DONT_USE_CELLS > $(SYNTH_DIR)/flow_vars.txt
+	@$(SYNTH_FLOW) -s $(addprefix print-,SLOW_LIB_FILES $(MAP_VARS)) > $(SYNTH_DIR)/flow_vars.txt
 	@syn/report.sh $(SYNTH_DIR)
 
 synth-clean:

@@ -18,6 +18,7 @@ proc read_flow_vars { path } {
   foreach name {
     LIB_FILES DONT_USE_CELLS LATCH_MAP_FILE SCRIPTS_DIR ABC_AREA ABC_DRIVER_CELL
     ABC_LOAD_IN_FF ABC_CLOCK_PERIOD_IN_PS TIEHI_CELL_AND_PORT TIELO_CELL_AND_PORT
+    SYNTH_MEMORY_MAX_BITS
   } {
     if { ![dict exists $vars $name] || [dict get $vars $name] eq "" } {
       error "$path: flow variable $name is empty"
@@ -38,8 +39,8 @@ proc read_libraries { vars } {
   read_liberty -overwrite -setattr liberty_cell -lib {*}[dict get $vars LIB_FILES]
 }
 
-# With flatten 0 every module is mapped on its own, for areas per module
-proc map_design { vars top flatten constr } {
+# Modules with keep_hierarchy set stay apart, everything else is flattened
+proc map_design { vars top constr } {
   set lib_args [library_args $vars]
   set dont_use {}
   foreach cell [dict get $vars DONT_USE_CELLS] {
@@ -59,10 +60,17 @@ proc map_design { vars top flatten constr } {
 
   # coarse and fine
   hierarchy -check -top $top
-  if { $flatten } {
-    synth -top $top -flatten -run :fine {*}$synth_args
-  } else {
-    synth -top $top -run :fine {*}$synth_args
+  synth -top $top -flatten -run :fine {*}$synth_args
+
+  # the flow refuses memories above SYNTH_MEMORY_MAX_BITS
+  foreach path [split [string trim [tee -q -s result.string select -list {t:$mem_v2}]] \n] {
+    set index [string first / $path]
+    set module [string range $path 0 [expr { $index - 1 }]]
+    set cell [string range $path [expr { $index + 1 }] end]
+    set bits [expr { [rtlil::get_param -uint $module $cell WIDTH] * [rtlil::get_param -uint $module $cell SIZE] }]
+    if { $bits > [dict get $vars SYNTH_MEMORY_MAX_BITS] } {
+      error "$path: memory of $bits bits, above SYNTH_MEMORY_MAX_BITS"
+    }
   }
   synth -top $top -run fine: {*}$synth_args
   chformal -remove

@@ -12,7 +12,7 @@ read_slang -D SYNTHESIS -D BCP_USE_MACROS --keep-hierarchy --compat=vcs --ignore
   -f $::env(UNIT_FILES) --top $unit
 setattr -unset init
 
-map_design $vars $unit 1 $work/abc.constr
+map_design $vars $unit $work/abc.constr
 tee -q -o $work/stat.json stat -json
 write_verilog -noattr $work/$unit.v
 
