@@ -20,8 +20,8 @@ set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.006 [all_outputs]
 
 # The reset is a false path until placement. rst_n reaches every flop of the
-# block unbuffered before then, so only data pins are timed.
-set_false_path -from [get_ports rst_n]
-
-# gate_in is asynchronous and enters a two-flop synchronizer
-set_false_path -from [get_ports {gate_in[*]}]
+# block unbuffered before then, so only data pins are timed. gate_in is
+# asynchronous and enters a two-flop synchronizer. syn/netlist_report.tcl
+# reads asynchronous_inputs to accept the flops behind these ports untimed.
+set asynchronous_inputs [get_ports {rst_n gate_in[*]}]
+set_false_path -from $asynchronous_inputs

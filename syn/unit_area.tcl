@@ -1,72 +1,62 @@
-# Area per unit from a second, hierarchical mapping of the flow's elaborated
-# design. ABC runs without a delay target here, so no buffers are inserted and
-# the total is lower than that of the flat netlist.
-
 yosys -import
 
-set top bcp_top
-set liberty $::env(REPORT_LIBERTY)
-set dont_use {}
-foreach cell $::env(REPORT_DONT_USE) {
-  lappend dont_use -dont_use $cell
-}
+source [file dirname [info script]]/map.tcl
 
+set top bcp_top
+set work $::env(REPORT_WORK)
+set vars [read_flow_vars $work/flow_vars.txt]
+
+read_libraries $vars
 read_rtlil $::env(REPORT_RTLIL)
 hierarchy -check -top $top
-synth -top $top -noabc
-dfflibmap -liberty $liberty {*}$dont_use
-abc -liberty $liberty {*}$dont_use
-opt_clean
-tee -q -o $::env(REPORT_STAT) stat -liberty $liberty -top $top -hierarchy
 
-# module areas include their submodules
-set areas [dict create]
-set stat [open $::env(REPORT_STAT)]
-foreach line [split [read $stat] \n] {
-  if { [regexp {Chip area for module '\\([^']+)': ([0-9.]+)} $line -> module area] } {
-    dict set areas $module $area
-  }
-}
-close $stat
-if { ![dict exists $areas $top] } {
-  error "no area for $top in $::env(REPORT_STAT)"
-}
+# Every instance of the top level is mapped flat on its own, as synth-unit
+# maps it. The names are type$bcp_top.path as read_slang uniquifies them.
+setattr -mod -set keep_hierarchy 1 $top/* %M A:liberty_cell %d
+map_design $vars $top $work/unit_abc.constr
+tee -q -o $work/unit_stat.json stat -json
 
-# Uniquified modules are named type$bcp_top.path. An instance of the top
-# level is one whose path has no other instance path as a prefix.
-set paths [dict create]
-dict for {module area} $areas {
-  if { [regexp {^([^$]+)\$bcp_top\.(.+)$} $module -> type path] } {
-    dict set paths $path [list $type $area]
-  }
-}
-set units [dict create]
-set glue [dict get $areas $top]
-dict for {path entry} $paths {
-  set nested 0
-  foreach other [dict keys $paths] {
-    if { [string first "$other." $path] == 0 } {
-      set nested 1
-      break
+set library [library_cells $vars]
+set modules [stat_modules $work/unit_stat.json]
+
+# standard-cell area and latch count of one module, instances of units apart
+proc module_cells { library cells } {
+  set area 0.0
+  set latches 0
+  dict for {cell count} $cells {
+    if { ![dict exists $library $cell] } {
+      continue
+    }
+    if { [string match sg13g2_* $cell] } {
+      set area [expr { $area + $count * [dict get $library $cell area] }]
+      if { [dict get $library $cell kind] eq "latch" } {
+        incr latches $count
+      }
     }
   }
-  if { $nested } {
-    continue
-  }
-  lassign $entry type area
-  regsub {^bcp_} $type {} unit
-  if { ![dict exists $units $unit] } {
-    dict set units $unit {0 0.0}
-  }
-  lassign [dict get $units $unit] count sum
-  dict set units $unit [list [incr count] [expr { $sum + $area }]]
-  set glue [expr { $glue - $area }]
+  return [list $area $latches]
 }
 
-set out [open $::env(REPORT_UNITS) w]
-dict for {unit totals} $units {
-  puts $out "unit $unit [join $totals]"
+set totals [dict create]
+dict for {cell count} [dict get $modules $top] {
+  if { [dict exists $library $cell] } {
+    continue
+  }
+  if { ![regexp {^bcp_([a-z0-9_]+)\$} $cell -> unit] || ![dict exists $modules $cell] } {
+    error "$cell: instance of $top is neither a library cell nor a unit"
+  }
+  lassign [module_cells $library [dict get $modules $cell]] area latches
+  if { ![dict exists $totals $unit] } {
+    dict set totals $unit {0 0.0 0}
+  }
+  lassign [dict get $totals $unit] instances sum latch_sum
+  dict set totals $unit [list [expr { $instances + $count }] [expr { $sum + $count * $area }] \
+    [expr { $latch_sum + $count * $latches }]]
 }
-puts $out "unit top 1 $glue"
-puts $out "total [dict get $areas $top]"
+
+set out [open $work/unit_area.txt w]
+dict for {unit entry} $totals {
+  puts $out "unit $unit [join $entry]"
+}
+puts $out "unit top 1 [join [module_cells $library [dict get $modules $top]]]"
 close $out
