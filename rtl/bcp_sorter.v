@@ -18,78 +18,127 @@ module bcp_sorter #(
 );
 
   localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam SLOT_W = $clog2(DEPTH);
+  localparam ENTRY_W = KEY_W + DATA_W;
 
-  reg     [  KEY_W-1:0] key_reg     [0:DEPTH-1];
-  reg     [ DATA_W-1:0] data_reg    [0:DEPTH-1];
-  reg     [  KEY_W-1:0] key_next    [0:DEPTH-1];
-  reg     [ DATA_W-1:0] data_next   [0:DEPTH-1];
-  reg     [  DEPTH-1:0] valid_reg;
-  reg     [  DEPTH-1:0] valid_next;
-  reg     [COUNT_W-1:0] count_reg;
-  reg     [COUNT_W-1:0] count_next;
+  // order and occupancy
+  reg     [       SLOT_W-1:0] rank_reg         [0:DEPTH-1];
+  reg     [       SLOT_W-1:0] rank_next        [0:DEPTH-1];
+  reg     [        DEPTH-1:0] valid_reg;
+  reg     [        DEPTH-1:0] valid_next;
+  reg     [      COUNT_W-1:0] count_reg;
+  reg     [      COUNT_W-1:0] count_next;
 
-  // per-slot compare
-  reg     [  KEY_W-1:0] distance    [0:DEPTH-1];
-  reg     [    DEPTH:0] stays_ahead;
-  wire                  pop_taken;
-  integer               i;
-  integer               j;
+  // the entry written in the previous cycle
+  reg     [        DEPTH-1:0] fresh_reg;
+  reg     [        KEY_W-1:0] last_key_reg;
+  reg     [       DATA_W-1:0] last_data_reg;
 
-  assign pop_taken = pop & valid_reg[0];
+  // entry storage
+  wire                        write;
+  reg     [       SLOT_W-1:0] insert_slot;
+  wire    [        DEPTH-1:0] insert_select;
+  wire                        read;
+  wire    [      ENTRY_W-1:0] stored_head;
+  wire    [DEPTH*ENTRY_W-1:0] rows;
+
+  // head and compare
+  reg     [        DEPTH-1:0] head_select;
+  reg     [       SLOT_W-1:0] head_slot;
+  wire                        head_fresh;
+  wire                        pop_taken;
+  wire    [        DEPTH-1:0] popped;
+  reg     [        KEY_W-1:0] stored_key       [0:DEPTH-1];
+  reg     [        KEY_W-1:0] distance         [0:DEPTH-1];
+  wire    [        KEY_W-1:0] last_distance;
+  wire                        last_stays_ahead;
+  reg     [        DEPTH-1:0] stays_ahead;
+  reg     [       SLOT_W-1:0] insert_rank;
+  integer                     i;
+  integer                     j;
+  integer                     k;
+  integer                     m;
+  integer                     n;
+
+  // head slot
+  always @* begin
+    head_slot = {SLOT_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      head_select[i] = valid_reg[i] & (rank_reg[i] == {SLOT_W{1'b0}});
+      if (head_select[i]) head_slot = head_slot | i[SLOT_W-1:0];
+    end
+  end
+
+  // A head inserted in the previous cycle is still settling in its row, so
+  // it is taken from the copy of that insert instead. The register file
+  // reads zero without rd_en, so the two sources are simply ORed.
+  assign head_fresh       = |(head_select & fresh_reg);
+  assign read             = |(head_select & ~fresh_reg);
+  assign head_key         = stored_head[ENTRY_W-1:DATA_W] | (last_key_reg & {KEY_W{head_fresh}});
+  assign head_data        = stored_head[DATA_W-1:0] | (last_data_reg & {DATA_W{head_fresh}});
+
+  assign pop_taken        = pop & ~empty;
+  assign popped           = pop_taken ? head_select : {DEPTH{1'b0}};
 
   // An entry stays ahead of the new key unless the new key is strictly
-  // earlier, so equal keys keep their arrival order.
+  // earlier, so equal keys keep their arrival order. The fresh slot compares
+  // against the copy of the last insert, not its row.
+  assign last_distance    = last_key_reg - insert_key;
+  assign last_stays_ahead = (last_key_reg == insert_key) | last_distance[KEY_W-1];
+
   always @* begin
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      distance[i]    = key_reg[i] - insert_key;
-      stays_ahead[i] = valid_reg[i] & ((distance[i] == {KEY_W{1'b0}}) | distance[i][KEY_W-1]);
+    insert_rank = {SLOT_W{1'b0}};
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      stored_key[k] = rows[k*ENTRY_W+DATA_W+:KEY_W];
+      distance[k] = stored_key[k] - insert_key;
+      stays_ahead[k] = valid_reg[k] & ~popped[k] &
+          (fresh_reg[k] ? last_stays_ahead :
+                          ((stored_key[k] == insert_key) | distance[k][KEY_W-1]));
+      insert_rank = insert_rank + {{(SLOT_W - 1) {1'b0}}, stays_ahead[k]};
     end
-    stays_ahead[DEPTH] = 1'b0;
+  end
 
-    // Slot update. The modulo indices only keep the end slots in range, the
-    // wrapped neighbour is never selected.
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      key_next[i]  = key_reg[i];
-      data_next[i] = data_reg[i];
+  // A full sorter only takes an insert together with a pop, so the new entry
+  // reuses the head's slot. Otherwise it goes to the lowest free slot.
+  always @* begin
+    insert_slot = head_slot;
+    for (j = DEPTH - 1; j >= 0; j = j - 1) begin
+      if (!valid_reg[j]) insert_slot = j[SLOT_W-1:0];
+    end
+  end
 
-      if (insert_valid) begin
-        if (pop_taken) begin
-          if (stays_ahead[i+1]) begin
-            key_next[i]  = key_reg[(i+1)%DEPTH];
-            data_next[i] = data_reg[(i+1)%DEPTH];
-          end else if ((i == 0) || stays_ahead[i]) begin
-            key_next[i]  = insert_key;
-            data_next[i] = insert_data;
-          end
-        end else if (!stays_ahead[i]) begin
-          if ((i == 0) || stays_ahead[(i+DEPTH-1)%DEPTH]) begin
-            key_next[i]  = insert_key;
-            data_next[i] = insert_data;
-          end else begin
-            key_next[i]  = key_reg[(i+DEPTH-1)%DEPTH];
-            data_next[i] = data_reg[(i+DEPTH-1)%DEPTH];
-          end
-        end
-      end else if (pop_taken && (i < DEPTH - 1)) begin
-        key_next[i]  = key_reg[(i+1)%DEPTH];
-        data_next[i] = data_reg[(i+1)%DEPTH];
-      end
+  assign write = insert_valid & ~clear;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin : g_select
+      localparam [SLOT_W-1:0] SLOT = slot;
+
+      assign insert_select[slot] = write & (insert_slot == SLOT);
+    end
+  endgenerate
+
+  // ranks
+  always @* begin
+    for (m = 0; m < DEPTH; m = m + 1) begin
+      rank_next[m] = rank_reg[m];
+      if (insert_select[m]) rank_next[m] = insert_rank;
+      else if (insert_valid && !stays_ahead[m])
+        rank_next[m] = rank_reg[m] + {{(SLOT_W - 1) {1'b0}}, ~pop_taken};
+      else if (pop_taken) rank_next[m] = rank_reg[m] - 1'b1;
     end
   end
 
   // occupancy
   always @* begin
-    valid_next = valid_reg;
+    valid_next = (valid_reg & ~popped) | insert_select;
     count_next = count_reg;
-
     if (clear) begin
       valid_next = {DEPTH{1'b0}};
       count_next = {COUNT_W{1'b0}};
     end else if (insert_valid && !pop_taken) begin
-      valid_next = {valid_reg[DEPTH-2:0], 1'b1};
       count_next = count_reg + 1'b1;
     end else if (!insert_valid && pop_taken) begin
-      valid_next = {1'b0, valid_reg[DEPTH-1:1]};
       count_next = count_reg - 1'b1;
     end
   end
@@ -98,23 +147,39 @@ module bcp_sorter #(
     if (!rst_n) begin
       valid_reg <= {DEPTH{1'b0}};
       count_reg <= {COUNT_W{1'b0}};
+      fresh_reg <= {DEPTH{1'b0}};
+      for (n = 0; n < DEPTH; n = n + 1) rank_reg[n] <= {SLOT_W{1'b0}};
     end else begin
       valid_reg <= valid_next;
       count_reg <= count_next;
+      fresh_reg <= insert_select;
+      for (n = 0; n < DEPTH; n = n + 1) rank_reg[n] <= rank_next[n];
     end
   end
 
+  // Loaded every cycle to avoid a hold mux. The same flops sit in the
+  // register file, so a flat netlist keeps one copy.
   always @(posedge clk) begin
-    for (j = 0; j < DEPTH; j = j + 1) begin
-      key_reg[j]  <= key_next[j];
-      data_reg[j] <= data_next[j];
-    end
+    last_key_reg  <= insert_key;
+    last_data_reg <= insert_data;
   end
 
-  assign head_key  = key_reg[0];
-  assign head_data = data_reg[0];
-  assign count     = count_reg;
-  assign empty     = ~valid_reg[0];
-  assign full      = valid_reg[DEPTH-1];
+  bcp_latch_rf #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) entries (
+      .clk    (clk),
+      .wr_en  (write),
+      .wr_addr(insert_slot),
+      .wr_data({insert_key, insert_data}),
+      .rd_en  (read),
+      .rd_addr(head_slot),
+      .rd_data(stored_head),
+      .rows   (rows)
+  );
+
+  assign count = count_reg;
+  assign empty = ~|valid_reg;
+  assign full  = &valid_reg;
 
 endmodule

@@ -23,6 +23,7 @@ latch_rf_5x7 := bcp_latch_rf -GDEPTH=5 -GWIDTH=7
 latch_rf_8x38_latches := bcp_latch_rf -GDEPTH=8 -GWIDTH=38 -GUSE_LATCHES=1
 sorter_8x18 := bcp_sorter -GDEPTH=8 -GKEY_W=18 -GDATA_W=24
 sorter_5x6 := bcp_sorter -GDEPTH=5 -GKEY_W=6 -GDATA_W=8
+sorter_8x18_ties := bcp_sorter -GDEPTH=8 -GKEY_W=18 -GDATA_W=24 -GTIES=1
 fifo_4x20 := bcp_fifo -GDEPTH=4 -GWIDTH=20
 fifo_2x1 := bcp_fifo -GDEPTH=2 -GWIDTH=1
 fifo_16x72 := bcp_fifo -GDEPTH=16 -GWIDTH=72
@@ -38,6 +39,7 @@ ram_2p_128x20_macro := bcp_ram_2p -GDEPTH=128 -GWIDTH=20 $(MACRO_FLAGS)
 ram_2p_64x64_macro := bcp_ram_2p -GDEPTH=64 -GWIDTH=64 $(MACRO_FLAGS)
 
 CONFIGS := latch_rf_8x38 latch_rf_5x7 latch_rf_8x38_latches sorter_8x18 sorter_5x6 \
+	sorter_8x18_ties \
 	fifo_4x20 fifo_2x1 fifo_16x72 \
 	ram_1p_6144x32 ram_1p_200x20 ram_1p_6144x32_macro ram_1p_200x20_macro \
 	ram_1p_256x64_macro ram_2p_128x64 ram_2p_100x12 ram_2p_128x64_macro \

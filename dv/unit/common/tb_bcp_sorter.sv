@@ -23,6 +23,7 @@ module tb_bcp_sorter;
   parameter int DEPTH = 8;
   parameter int KEY_W = 18;
   parameter int DATA_W = 24;
+  parameter int TIES = 0;
   parameter int CYCLES = 40000;
 
   typedef virtual sorter_if #(DEPTH, KEY_W, DATA_W) sorter_vif;
@@ -92,6 +93,11 @@ module tb_bcp_sorter;
         default: spread = spread_limit;
       endcase
       step = (spread_limit / DEPTH > 0) ? $urandom_range(0, spread_limit / DEPTH) : 0;
+      // mostly equal keys, to check that ties leave in arrival order
+      if (TIES != 0) begin
+        spread = $urandom_range(0, 1);
+        step   = $urandom_range(0, 1);
+      end
     endfunction
 
     task reset();
