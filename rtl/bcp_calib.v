@@ -97,7 +97,6 @@ module bcp_calib (
   reg                      read_valid_reg;
   reg                      read_valid_next;
   reg  [     SINGLE_W-1:0] read_single_reg;
-  reg  [       TIME_W-1:0] read_bound_reg;
   reg                      read_bound_valid_reg;
   reg                      read_bound_valid_next;
   reg                      read_closed_reg;
@@ -109,7 +108,6 @@ module bcp_calib (
   reg                      lookup_valid_reg;
   reg                      lookup_valid_next;
   reg  [     SINGLE_W-1:0] lookup_single_reg;
-  reg  [       TIME_W-1:0] lookup_bound_reg;
   reg                      lookup_bound_valid_reg;
   reg                      lookup_bound_valid_next;
   reg                      lookup_closed_reg;
@@ -127,7 +125,6 @@ module bcp_calib (
   reg  [     ENERGY_W-1:0] factor_raw_reg;
   reg  [       GAIN_W-1:0] factor_gain_reg;
   reg  [     OFFSET_W-1:0] factor_offset_reg;
-  reg  [       TIME_W-1:0] factor_bound_reg;
   reg                      factor_bound_valid_reg;
   reg                      factor_bound_valid_next;
   reg                      factor_closed_reg;
@@ -137,7 +134,7 @@ module bcp_calib (
   reg                      product_valid_reg;
   reg                      product_valid_next;
   reg  [     SCALED_W-1:0] product_reg;
-  reg  [       TIME_W-1:0] product_time_reg;
+  reg  [     OFFSET_W-1:0] product_offset_reg;
   reg  [      GXTAL_W-1:0] product_gxtal_reg;
   reg  [       TIME_W-1:0] product_bound_reg;
   reg                      product_bound_valid_reg;
@@ -147,7 +144,7 @@ module bcp_calib (
   wire [    PRODUCT_W-1:0] factor_product;
   (* maybe_unused *)
   wire [   GAIN_SHIFT-1:0] unused_product_fraction;
-  wire [       TIME_W-1:0] factor_offset_time;
+  wire [       TIME_W-1:0] product_offset_time;
   wire [     ENERGY_W-1:0] product_energy;
   wire                     energy_pass;
   wire                     energy_reject;
@@ -257,8 +254,8 @@ module bcp_calib (
   // multiply and offset
   assign factor_product = {{GAIN_W{1'b0}}, factor_raw_reg} * {{ENERGY_W{1'b0}}, factor_gain_reg};
   assign unused_product_fraction = factor_product[GAIN_SHIFT-1:0];
-  assign factor_offset_time = {
-    {(TIME_W - OFFSET_W) {factor_offset_reg[OFFSET_W-1]}}, factor_offset_reg
+  assign product_offset_time = {
+    {(TIME_W - OFFSET_W) {product_offset_reg[OFFSET_W-1]}}, product_offset_reg
   };
 
   // energy window
@@ -327,27 +324,27 @@ module bcp_calib (
 
   // Every stage takes the bound of the stage before it whenever the
   // pipeline moves, so no bound overtakes a single that was taken before the
-  // bound was current.
+  // bound was current. A single's bound is its own time, so up to the
+  // product stage the time field carries the bound and a stage without a
+  // single carries the merge bound there. The offset is added after the
+  // product stage, where the bound is still needed.
   always @(posedge clk) begin
     if (advance) begin
-      read_single_reg   <= s_single;
-      read_bound_reg    <= input_bound;
-      lookup_single_reg <= read_single_reg;
-      lookup_bound_reg  <= read_bound_reg;
-      factor_time_reg   <= lookup_single_reg[`BCP_SINGLE_TIME];
-      factor_gxtal_reg  <= lookup_single_reg[`BCP_SINGLE_GXTAL];
-      factor_raw_reg    <= lookup_single_reg[`BCP_SINGLE_ENERGY];
-      factor_gain_reg   <= lookup_table[GAIN_W-1:0];
-      factor_offset_reg <= lookup_table[GAIN_W+:OFFSET_W];
-      factor_bound_reg  <= lookup_bound_reg;
-      product_reg       <= factor_product[PRODUCT_W-1:GAIN_SHIFT];
-      product_time_reg  <= factor_time_reg + factor_offset_time;
-      product_gxtal_reg <= factor_gxtal_reg;
-      product_bound_reg <= factor_bound_reg;
-      wait_time_reg     <= product_time_reg;
-      wait_gxtal_reg    <= product_gxtal_reg;
-      wait_energy_reg   <= product_energy;
-      resort_bound_reg  <= product_bound_reg - RESORT_MARGIN;
+      read_single_reg    <= {input_bound, s_single[SINGLE_W-TIME_W-1:0]};
+      lookup_single_reg  <= read_single_reg;
+      factor_time_reg    <= lookup_single_reg[`BCP_SINGLE_TIME];
+      factor_gxtal_reg   <= lookup_single_reg[`BCP_SINGLE_GXTAL];
+      factor_raw_reg     <= lookup_single_reg[`BCP_SINGLE_ENERGY];
+      factor_gain_reg    <= lookup_table[GAIN_W-1:0];
+      factor_offset_reg  <= lookup_table[GAIN_W+:OFFSET_W];
+      product_reg        <= factor_product[PRODUCT_W-1:GAIN_SHIFT];
+      product_offset_reg <= factor_offset_reg;
+      product_gxtal_reg  <= factor_gxtal_reg;
+      product_bound_reg  <= factor_time_reg;
+      wait_time_reg      <= product_bound_reg + product_offset_time;
+      wait_gxtal_reg     <= product_gxtal_reg;
+      wait_energy_reg    <= product_energy;
+      resort_bound_reg   <= product_bound_reg - RESORT_MARGIN;
     end
     if (advance | lookup_claims) lookup_table_reg <= ram_table;
   end
