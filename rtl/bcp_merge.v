@@ -1,27 +1,33 @@
 `include "bcp_defs.vh"
 
 module bcp_merge (
-    input                                   clk,
-    input                                   rst_n,
-    input  [              `BCP_NUM_MOD-1:0] s_valid,
-    input  [`BCP_NUM_MOD*`BCP_SINGLE_W-1:0] s_single,
-    output [              `BCP_NUM_MOD-1:0] s_ready,
-    input  [  `BCP_NUM_MOD*`BCP_TIME_W-1:0] s_bound,
-    input  [              `BCP_NUM_MOD-1:0] s_bound_valid,
-    input  [              `BCP_NUM_MOD-1:0] s_closed,
-    output                                  m_valid,
-    output [             `BCP_SINGLE_W-1:0] m_single,
-    input                                   m_ready,
-    output [               `BCP_TIME_W-1:0] m_bound,
-    output                                  m_bound_valid,
-    output                                  m_closed
+    input                                         clk,
+    input                                         rst_n,
+    input  [                `BCP_RUN_STATE_W-1:0] run_state,
+    input  [                     `BCP_TIME_W-1:0] run_clock,
+    input                                         run_clock_valid,
+    input  [                    `BCP_NUM_MOD-1:0] s_valid,
+    input  [`BCP_NUM_MOD*`BCP_MERGE_SINGLE_W-1:0] s_single,
+    output [                    `BCP_NUM_MOD-1:0] s_ready,
+    input  [  `BCP_NUM_MOD*`BCP_MERGE_TIME_W-1:0] s_bound,
+    input  [                    `BCP_NUM_MOD-1:0] s_bound_valid,
+    input  [                    `BCP_NUM_MOD-1:0] s_closed,
+    output                                        m_valid,
+    output [                   `BCP_SINGLE_W-1:0] m_single,
+    input                                         m_ready,
+    output [                     `BCP_TIME_W-1:0] m_bound,
+    output                                        m_bound_valid,
+    output                                        m_closed
 );
 
   localparam LANES = `BCP_NUM_MOD;
   localparam NODES = LANES - 1;
   localparam STREAMS = LANES + NODES;
-  localparam TIME_W = `BCP_TIME_W;
-  localparam SINGLE_W = `BCP_SINGLE_W;
+  localparam TIME_W = `BCP_MERGE_TIME_W;
+  localparam SINGLE_W = `BCP_MERGE_SINGLE_W;
+  localparam FULL_TIME_W = `BCP_TIME_W;
+  localparam UPPER_W = FULL_TIME_W - TIME_W;
+  localparam FIELDS_W = SINGLE_W - TIME_W;
 
   // Streams 0 to 23 are the lanes and stream 24 + n is the output of node n.
   // Node n merges streams 2n and 2n + 1, so the levels hold 12, 6, 3, 1 and 1
@@ -42,12 +48,65 @@ module bcp_merge (
   assign stream_closed[LANES-1:0]          = s_closed;
 
   // root
-  assign m_valid                           = stream_valid[STREAMS-1];
-  assign m_single                          = stream_single[(STREAMS-1)*SINGLE_W+:SINGLE_W];
-  assign stream_ready[STREAMS-1]           = m_ready;
-  assign m_bound                           = stream_bound[(STREAMS-1)*TIME_W+:TIME_W];
-  assign m_bound_valid                     = stream_bound_valid[STREAMS-1];
-  assign m_closed                          = stream_closed[STREAMS-1];
+  wire [   SINGLE_W-1:0] root_single;
+  wire [     TIME_W-1:0] root_time;
+  wire [     TIME_W-1:0] root_bound;
+  wire                   root_bound_valid;
+
+  // full-time reference
+  reg                    reference_valid_reg;
+  reg                    reference_valid_next;
+  reg  [FULL_TIME_W-1:0] reference_reg;
+  wire [     TIME_W-1:0] clock_low;
+  wire [     TIME_W-1:0] clock_distance;
+  wire [    UPPER_W-1:0] clock_upper;
+  wire [    UPPER_W-1:0] bound_upper;
+  wire [    UPPER_W-1:0] time_upper;
+  wire [FULL_TIME_W-1:0] bound_full;
+
+  assign root_single = stream_single[(STREAMS-1)*SINGLE_W+:SINGLE_W];
+  assign root_time = root_single[FIELDS_W+:TIME_W];
+  assign root_bound = stream_bound[(STREAMS-1)*TIME_W+:TIME_W];
+  assign root_bound_valid = stream_bound_valid[STREAMS-1];
+  assign stream_ready[STREAMS-1] = m_ready;
+
+  // The root bound never falls and moves less than 2^27 between cycles, so
+  // the last full bound extends it by one possible carry. The first bound of
+  // a run lies within 2^26 of R, either side, and is extended from R.
+  assign clock_low = run_clock[TIME_W-1:0];
+  assign clock_distance = root_bound - clock_low;
+  assign clock_upper    = run_clock[FULL_TIME_W-1:TIME_W] +
+      {{(UPPER_W - 1) {clock_distance[TIME_W-1] & (root_bound > clock_low)}},
+       clock_distance[TIME_W-1] ? (root_bound > clock_low) : (root_bound < clock_low)};
+  assign bound_upper    = reference_valid_reg ?
+      reference_reg[FULL_TIME_W-1:TIME_W] + {{(UPPER_W - 1) {1'b0}}, root_bound < reference_reg[TIME_W-1:0]} :
+      clock_upper;
+  assign bound_full = {bound_upper, root_bound};
+
+  // a head is never earlier than the bound beside it, nor 2^26 after it
+  assign time_upper = bound_upper + {{(UPPER_W - 1) {1'b0}}, root_time < root_bound};
+
+  always @* begin
+    reference_valid_next = reference_valid_reg;
+
+    if (run_state == `BCP_STATE_IDLE) reference_valid_next = 1'b0;
+    else if (root_bound_valid & run_clock_valid) reference_valid_next = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) reference_valid_reg <= 1'b0;
+    else reference_valid_reg <= reference_valid_next;
+  end
+
+  always @(posedge clk) begin
+    if (root_bound_valid) reference_reg <= bound_full;
+  end
+
+  assign m_valid       = stream_valid[STREAMS-1];
+  assign m_single      = {time_upper, root_single};
+  assign m_bound       = bound_full;
+  assign m_bound_valid = root_bound_valid;
+  assign m_closed      = stream_closed[STREAMS-1];
 
   genvar node;
   generate

@@ -1,8 +1,8 @@
 `include "bcp_defs.vh"
 
 module bcp_merge_node #(
-    parameter TIME_W   = `BCP_TIME_W,
-    parameter SINGLE_W = `BCP_SINGLE_W
+    parameter TIME_W   = `BCP_MERGE_TIME_W,
+    parameter SINGLE_W = `BCP_MERGE_SINGLE_W
 ) (
     input                 clk,
     input                 rst_n,
@@ -26,8 +26,8 @@ module bcp_merge_node #(
     output                m_closed
 );
 
-  // The time is the top field of a single (BCP_SINGLE_TIME). The formal
-  // proof shrinks both widths.
+  // The time is the top field of a single (BCP_MERGE_SINGLE_TIME). The
+  // formal proof shrinks both widths.
   localparam TIME_LOW = SINGLE_W - TIME_W;
 
   reg                 m_valid_reg;

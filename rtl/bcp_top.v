@@ -54,175 +54,184 @@ module bcp_top (
   localparam TUSER_W = `BCP_LINK_W - `BCP_DATA_W;
   localparam SINGLE_W = `BCP_SINGLE_W;
   localparam TIME_W = `BCP_TIME_W;
+  localparam MERGE_SINGLE_W = `BCP_MERGE_SINGLE_W;
+  localparam MERGE_TIME_W = `BCP_MERGE_TIME_W;
+  localparam SEED_TIME_W = `BCP_SEED_TIME_W;
   localparam COARSE_W = `BCP_COARSE_W;
+  localparam FINE_W = `BCP_FINE_W;
+  localparam SEED_HIGH_W = SEED_TIME_W - TIME_W;
+  localparam [TIME_W-1:0] RUN_CLOCK_STEP = `BCP_RUN_CLOCK_STEP;
   localparam ADDR_W = `BCP_ADDR_W;
   localparam DATA_W = `BCP_DATA_W;
   localparam STATE_W = `BCP_RUN_STATE_W;
 
   // run control and configuration
-  wire    [         STATE_W-1:0] run_state;
-  wire                           us_tick;
-  wire                           list_en;
-  wire    [           LANES-1:0] module_en;
-  wire    [  `BCP_TIMEOUT_W-1:0] link_timeout;
-  wire    [      `BCP_WIN_W-1:0] coinc_win;
-  wire    [`BCP_DELAY_OFS_W-1:0] delay_ofs;
-  wire    [   `BCP_POLICY_W-1:0] policy;
-  wire    [      `BCP_SEP_W-1:0] min_mod_sep;
-  wire    [          ADDR_W-1:0] list_base;
-  wire    [          ADDR_W-1:0] list_size;
-  wire    [          ADDR_W-1:0] list_tail;
-  wire                           apb_ready;
-  wire                           apb_error;
+  wire    [             STATE_W-1:0] run_state;
+  wire                               us_tick;
+  wire                               list_en;
+  wire    [               LANES-1:0] module_en;
+  wire    [      `BCP_TIMEOUT_W-1:0] link_timeout;
+  wire    [          `BCP_WIN_W-1:0] coinc_win;
+  wire    [    `BCP_DELAY_OFS_W-1:0] delay_ofs;
+  wire    [       `BCP_POLICY_W-1:0] policy;
+  wire    [          `BCP_SEP_W-1:0] min_mod_sep;
+  wire    [              ADDR_W-1:0] list_base;
+  wire    [              ADDR_W-1:0] list_size;
+  wire    [              ADDR_W-1:0] list_tail;
+  wire                               apb_ready;
+  wire                               apb_error;
 
-  wire                           hist_en;
-  wire                           delay_mode;
-  wire    [   `BCP_ENERGY_W-1:0] e_lo;
-  wire    [   `BCP_ENERGY_W-1:0] e_hi;
-  wire    [          ADDR_W-1:0] hist_base;
-  wire    [   `BCP_RADIAL_W-1:0] radial_bins;
-  wire    [ `BCP_TOF_BINS_W-1:0] tof_bins;
-  wire    [`BCP_TOF_BIN_W_W-1:0] tof_bin_w;
-  wire    [   `BCP_PLANES_W-1:0] num_planes;
+  wire                               hist_en;
+  wire                               delay_mode;
+  wire    [       `BCP_ENERGY_W-1:0] e_lo;
+  wire    [       `BCP_ENERGY_W-1:0] e_hi;
+  wire    [              ADDR_W-1:0] hist_base;
+  wire    [       `BCP_RADIAL_W-1:0] radial_bins;
+  wire    [     `BCP_TOF_BINS_W-1:0] tof_bins;
+  wire    [    `BCP_TOF_BIN_W_W-1:0] tof_bin_w;
+  wire    [       `BCP_PLANES_W-1:0] num_planes;
 
   // the list level interrupt is raised inside the register block
   /* verilator lint_off UNUSEDSIGNAL */
   (* maybe_unused *)
-  wire    [          ADDR_W-1:0] list_irq_level;
+  wire    [              ADDR_W-1:0] list_irq_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // table ports
-  wire                           cal_request;
-  wire                           cal_write;
-  wire    [    `BCP_GXTAL_W-1:0] cal_addr;
-  wire    [ `BCP_CAL_DATA_W-1:0] cal_wdata;
-  wire                           cal_done;
-  wire    [ `BCP_CAL_DATA_W-1:0] cal_rdata;
-  wire                           lut_request;
-  wire                           lut_write;
-  wire    [ `BCP_LUT_ADDR_W-1:0] lut_addr;
-  wire    [ `BCP_LUT_DATA_W-1:0] lut_wdata;
-  wire                           lut_done;
-  wire    [ `BCP_LUT_DATA_W-1:0] lut_rdata;
+  wire                               cal_request;
+  wire                               cal_write;
+  wire    [        `BCP_GXTAL_W-1:0] cal_addr;
+  wire    [     `BCP_CAL_DATA_W-1:0] cal_wdata;
+  wire                               cal_done;
+  wire    [     `BCP_CAL_DATA_W-1:0] cal_rdata;
+  wire                               lut_request;
+  wire                               lut_write;
+  wire    [     `BCP_LUT_ADDR_W-1:0] lut_addr;
+  wire    [     `BCP_LUT_DATA_W-1:0] lut_wdata;
+  wire                               lut_done;
+  wire    [     `BCP_LUT_DATA_W-1:0] lut_rdata;
 
   // lanes
-  wire    [           LANES-1:0] lane_tready;
-  wire    [           LANES-1:0] lane_valid;
-  wire    [  LANES*SINGLE_W-1:0] lane_single;
-  wire    [           LANES-1:0] lane_ready;
-  wire    [    LANES*TIME_W-1:0] lane_bound;
-  wire    [           LANES-1:0] lane_bound_valid;
-  wire    [           LANES-1:0] lane_closed;
-  wire    [           LANES-1:0] lane_seed_valid;
-  wire    [  LANES*COARSE_W-1:0] lane_seed_coarse;
-  wire    [           LANES-1:0] single_in;
-  wire    [           LANES-1:0] drop;
-  wire    [           LANES-1:0] overflow;
-  wire    [           LANES-1:0] timeout;
-  wire    [           LANES-1:0] link_error;
+  wire    [               LANES-1:0] lane_tready;
+  wire    [               LANES-1:0] lane_valid;
+  wire    [LANES*MERGE_SINGLE_W-1:0] lane_single;
+  wire    [               LANES-1:0] lane_ready;
+  wire    [  LANES*MERGE_TIME_W-1:0] lane_bound;
+  wire    [               LANES-1:0] lane_bound_valid;
+  wire    [               LANES-1:0] lane_closed;
+  wire    [               LANES-1:0] seed_request;
+  wire    [   LANES*SEED_TIME_W-1:0] seed_time;
+  wire    [               LANES-1:0] single_in;
+  wire    [               LANES-1:0] drop;
+  wire    [               LANES-1:0] overflow;
+  wire    [               LANES-1:0] timeout;
+  wire    [               LANES-1:0] link_error;
 
   // merged stream
-  wire                           root_valid;
-  wire    [        SINGLE_W-1:0] root_single;
-  wire                           root_ready;
-  wire    [          TIME_W-1:0] root_bound;
-  wire                           root_bound_valid;
-  wire                           root_closed;
+  wire                               root_valid;
+  wire    [            SINGLE_W-1:0] root_single;
+  wire                               root_ready;
+  wire    [              TIME_W-1:0] root_bound;
+  wire                               root_bound_valid;
+  wire                               root_closed;
 
   // calibrated stream
-  wire                           calib_valid;
-  wire    [        SINGLE_W-1:0] calib_single;
-  wire                           calib_ready;
-  wire    [          TIME_W-1:0] calib_bound;
-  wire                           calib_bound_valid;
-  wire                           calib_closed;
-  wire                           accepted;
-  wire                           rejected;
-  wire                           resort_drop;
+  wire                               calib_valid;
+  wire    [            SINGLE_W-1:0] calib_single;
+  wire                               calib_ready;
+  wire    [              TIME_W-1:0] calib_bound;
+  wire                               calib_bound_valid;
+  wire                               calib_closed;
+  wire                               accepted;
+  wire                               rejected;
+  wire                               resort_drop;
 
-  // seed
-  reg                            seed_found;
-  reg     [        COARSE_W-1:0] seed_pick;
-  reg                            seeded_reg;
-  reg                            seeded_next;
-  reg                            seed_valid_reg;
-  reg                            seed_valid_next;
-  reg     [        COARSE_W-1:0] seed_coarse_reg;
-  integer                        lane;
+  // seed and run clock
+  reg                                seed_found;
+  reg     [         SEED_TIME_W-1:0] seed_pick;
+  wire                               seed_cycle;
+  reg                                run_clock_valid_reg;
+  reg                                run_clock_valid_next;
+  reg     [              TIME_W-1:0] run_clock_reg;
+  reg     [              TIME_W-1:0] run_clock_next;
+  reg                                seed_valid_reg;
+  reg     [         SEED_HIGH_W-1:0] seed_high_reg;
+  wire    [            COARSE_W-1:0] seed_coarse;
+  integer                            lane;
 
   // coincidence
-  wire                           token_valid;
-  wire    [     `BCP_WORD_W-1:0] token;
-  wire                           token_ready;
-  wire                           token_taken;
-  wire                           token_event;
-  wire                           prompt_pair;
-  wire                           delayed_pair;
-  wire                           prompt_multiple;
-  wire                           delayed_multiple;
-  wire                           prompt_truncated;
-  wire                           delayed_truncated;
-  wire                           delay_overflow;
-  wire                           coinc_idle;
+  wire                               token_valid;
+  wire    [         `BCP_WORD_W-1:0] token;
+  wire                               token_ready;
+  wire                               token_taken;
+  wire                               token_event;
+  wire                               prompt_pair;
+  wire                               delayed_pair;
+  wire                               prompt_multiple;
+  wire                               delayed_multiple;
+  wire                               prompt_truncated;
+  wire                               delayed_truncated;
+  wire                               delay_overflow;
+  wire                               coinc_idle;
 
   // lor unit
-  wire                           lor_valid;
-  wire                           lor_ready;
-  wire                           increment_valid;
-  wire    [          ADDR_W-1:0] increment_address;
-  wire    [                 1:0] increment_lane;
-  wire                           increment_negative;
-  wire                           increment_ready;
-  wire                           out_of_range;
-  wire                           lor_idle;
+  wire                               lor_valid;
+  wire                               lor_ready;
+  wire                               increment_valid;
+  wire    [              ADDR_W-1:0] increment_address;
+  wire    [                     1:0] increment_lane;
+  wire                               increment_negative;
+  wire                               increment_ready;
+  wire                               out_of_range;
+  wire                               lor_idle;
 
   // histogrammer
-  wire                           hist_arvalid;
-  wire                           hist_arready;
-  wire    [          ADDR_W-1:0] hist_araddr;
-  wire                           hist_rvalid;
-  wire                           hist_rready;
-  wire    [          DATA_W-1:0] hist_rdata;
-  wire    [                 1:0] hist_rresp;
-  wire                           hist_awvalid;
-  wire                           hist_awready;
-  wire    [          ADDR_W-1:0] hist_awaddr;
-  wire                           hist_wvalid;
-  wire                           hist_wready;
-  wire    [          DATA_W-1:0] hist_wdata;
-  wire                           hist_bvalid;
-  wire                           hist_bready;
-  wire    [                 1:0] hist_bresp;
-  wire    [                 7:0] saturated;
-  wire                           hist_unit_idle;
-  wire                           hist_idle;
+  wire                               hist_arvalid;
+  wire                               hist_arready;
+  wire    [              ADDR_W-1:0] hist_araddr;
+  wire                               hist_rvalid;
+  wire                               hist_rready;
+  wire    [              DATA_W-1:0] hist_rdata;
+  wire    [                     1:0] hist_rresp;
+  wire                               hist_awvalid;
+  wire                               hist_awready;
+  wire    [              ADDR_W-1:0] hist_awaddr;
+  wire                               hist_wvalid;
+  wire                               hist_wready;
+  wire    [              DATA_W-1:0] hist_wdata;
+  wire                               hist_bvalid;
+  wire                               hist_bready;
+  wire    [                     1:0] hist_bresp;
+  wire    [                     7:0] saturated;
+  wire                               hist_unit_idle;
+  wire                               hist_idle;
 
   // list writer
-  wire                           list_flush;
-  wire    [          ADDR_W-1:0] list_head;
-  wire                           list_lost;
-  wire                           list_idle;
-  wire                           list_awvalid;
-  wire                           list_awready;
-  wire    [          ADDR_W-1:0] list_awaddr;
-  wire    [                 7:0] list_awlen;
-  wire                           list_wvalid;
-  wire                           list_wready;
-  wire    [          DATA_W-1:0] list_wdata;
-  wire                           list_wlast;
-  wire                           list_bvalid;
-  wire                           list_bready;
-  wire    [                 1:0] list_bresp;
+  wire                               list_flush;
+  wire    [              ADDR_W-1:0] list_head;
+  wire                               list_lost;
+  wire                               list_idle;
+  wire                               list_awvalid;
+  wire                               list_awready;
+  wire    [              ADDR_W-1:0] list_awaddr;
+  wire    [                     7:0] list_awlen;
+  wire                               list_wvalid;
+  wire                               list_wready;
+  wire    [              DATA_W-1:0] list_wdata;
+  wire                               list_wlast;
+  wire                               list_bvalid;
+  wire                               list_bready;
+  wire    [                     1:0] list_bresp;
 
   // axi master before the reset gate
-  wire                           axi_awvalid;
-  wire                           axi_wvalid;
-  wire                           axi_bready;
-  wire                           axi_arvalid;
-  wire                           axi_rready;
-  wire                           bus_error_write;
-  wire                           bus_error_read;
-  wire                           axi_idle;
+  wire                               axi_awvalid;
+  wire                               axi_wvalid;
+  wire                               axi_bready;
+  wire                               axi_arvalid;
+  wire                               axi_rready;
+  wire                               bus_error_write;
+  wire                               bus_error_read;
+  wire                               axi_idle;
 
   // ingress
   genvar module_index;
@@ -231,49 +240,54 @@ module bcp_top (
       bcp_ingress #(
           .MODULE_ID(module_index)
       ) ingress (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .s_axis_tdata (s_axis_tdata[TDATA_W*module_index+:TDATA_W]),
-          .s_axis_tuser (s_axis_tuser[TUSER_W*module_index+:TUSER_W]),
-          .s_axis_tvalid(s_axis_tvalid[module_index]),
-          .s_axis_tready(lane_tready[module_index]),
-          .run_state    (run_state),
-          .module_en    (module_en[module_index]),
-          .link_timeout (link_timeout),
-          .us_tick      (us_tick),
-          .m_valid      (lane_valid[module_index]),
-          .m_single     (lane_single[SINGLE_W*module_index+:SINGLE_W]),
-          .m_ready      (lane_ready[module_index]),
-          .m_bound      (lane_bound[TIME_W*module_index+:TIME_W]),
-          .m_bound_valid(lane_bound_valid[module_index]),
-          .m_closed     (lane_closed[module_index]),
-          .seed_valid   (lane_seed_valid[module_index]),
-          .seed_coarse  (lane_seed_coarse[COARSE_W*module_index+:COARSE_W]),
-          .single_in    (single_in[module_index]),
-          .drop         (drop[module_index]),
-          .overflow     (overflow[module_index]),
-          .timeout      (timeout[module_index]),
-          .link_error   (link_error[module_index])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .s_axis_tdata   (s_axis_tdata[TDATA_W*module_index+:TDATA_W]),
+          .s_axis_tuser   (s_axis_tuser[TUSER_W*module_index+:TUSER_W]),
+          .s_axis_tvalid  (s_axis_tvalid[module_index]),
+          .s_axis_tready  (lane_tready[module_index]),
+          .run_state      (run_state),
+          .module_en      (module_en[module_index]),
+          .link_timeout   (link_timeout),
+          .us_tick        (us_tick),
+          .run_clock      (run_clock_reg),
+          .run_clock_valid(run_clock_valid_reg),
+          .m_valid        (lane_valid[module_index]),
+          .m_single       (lane_single[MERGE_SINGLE_W*module_index+:MERGE_SINGLE_W]),
+          .m_ready        (lane_ready[module_index]),
+          .m_bound        (lane_bound[MERGE_TIME_W*module_index+:MERGE_TIME_W]),
+          .m_bound_valid  (lane_bound_valid[module_index]),
+          .m_closed       (lane_closed[module_index]),
+          .seed_request   (seed_request[module_index]),
+          .seed_time      (seed_time[SEED_TIME_W*module_index+:SEED_TIME_W]),
+          .single_in      (single_in[module_index]),
+          .drop           (drop[module_index]),
+          .overflow       (overflow[module_index]),
+          .timeout        (timeout[module_index]),
+          .link_error     (link_error[module_index])
       );
     end
   endgenerate
 
   // merge
   bcp_merge merge (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_valid      (lane_valid),
-      .s_single     (lane_single),
-      .s_ready      (lane_ready),
-      .s_bound      (lane_bound),
-      .s_bound_valid(lane_bound_valid),
-      .s_closed     (lane_closed),
-      .m_valid      (root_valid),
-      .m_single     (root_single),
-      .m_ready      (root_ready),
-      .m_bound      (root_bound),
-      .m_bound_valid(root_bound_valid),
-      .m_closed     (root_closed)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run_state      (run_state),
+      .run_clock      (run_clock_reg),
+      .run_clock_valid(run_clock_valid_reg),
+      .s_valid        (lane_valid),
+      .s_single       (lane_single),
+      .s_ready        (lane_ready),
+      .s_bound        (lane_bound),
+      .s_bound_valid  (lane_bound_valid),
+      .s_closed       (lane_closed),
+      .m_valid        (root_valid),
+      .m_single       (root_single),
+      .m_ready        (root_ready),
+      .m_bound        (root_bound),
+      .m_bound_valid  (root_bound_valid),
+      .m_closed       (root_closed)
   );
 
   // calibration
@@ -309,36 +323,49 @@ module bcp_top (
   // seed, lowest lane first
   always @* begin
     seed_found = 1'b0;
-    seed_pick  = {COARSE_W{1'b0}};
+    seed_pick  = {SEED_TIME_W{1'b0}};
     for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
-      if (lane_seed_valid[lane]) begin
+      if (seed_request[lane]) begin
         seed_found = 1'b1;
-        seed_pick  = lane_seed_coarse[COARSE_W*lane+:COARSE_W];
+        seed_pick  = seed_time[SEED_TIME_W*lane+:SEED_TIME_W];
       end
     end
   end
 
-  // The seed reaches the coincidence unit a cycle after the lane reports it.
-  // The first bound needs five registered merge levels, so the seed still
-  // arrives first.
-  always @* begin
-    seed_valid_next = seed_found & ~seeded_reg & (run_state != `BCP_STATE_IDLE);
-    seeded_next     = (seeded_reg | seed_found) & (run_state != `BCP_STATE_IDLE);
-  end
+  // The lanes raise seed_request only while the run clock is not valid.
+  assign seed_cycle = seed_found & ~run_clock_valid_reg & (run_state != `BCP_STATE_IDLE);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      seeded_reg     <= 1'b0;
-      seed_valid_reg <= 1'b0;
-    end else begin
-      seeded_reg     <= seeded_next;
-      seed_valid_reg <= seed_valid_next;
+  // run clock
+  always @* begin
+    run_clock_valid_next = run_clock_valid_reg;
+    run_clock_next       = run_clock_reg + RUN_CLOCK_STEP;
+
+    if (run_state == `BCP_STATE_IDLE) begin
+      run_clock_valid_next = 1'b0;
+    end else if (seed_cycle) begin
+      run_clock_valid_next = 1'b1;
+      run_clock_next       = seed_pick[TIME_W-1:0];
     end
   end
 
   always @(posedge clk) begin
-    if (seed_valid_next) seed_coarse_reg <= seed_pick;
+    if (!rst_n) begin
+      run_clock_valid_reg <= 1'b0;
+      seed_valid_reg      <= 1'b0;
+    end else begin
+      run_clock_valid_reg <= run_clock_valid_next;
+      seed_valid_reg      <= seed_cycle;
+    end
   end
+
+  // Only the coarse bits above R are kept for the seed. In the cycle of the
+  // seed_valid pulse R still equals the seed time and supplies the rest.
+  always @(posedge clk) begin
+    run_clock_reg <= run_clock_next;
+    if (seed_cycle) seed_high_reg <= seed_pick[SEED_TIME_W-1:TIME_W];
+  end
+
+  assign seed_coarse = {seed_high_reg, run_clock_reg[TIME_W-1:FINE_W]};
 
   // coincidence
   bcp_coinc coinc (
@@ -356,7 +383,7 @@ module bcp_top (
       .s_bound_valid    (calib_bound_valid),
       .s_closed         (calib_closed),
       .seed_valid       (seed_valid_reg),
-      .seed_coarse      (seed_coarse_reg),
+      .seed_coarse      (seed_coarse),
       .gate_in          (gate_in),
       .m_valid          (token_valid),
       .m_token          (token),

@@ -7,13 +7,15 @@ module bcp_ingress_checker (
     input                        s_axis_tready,
     input [`BCP_RUN_STATE_W-1:0] run_state,
     input                        module_en,
+    input [     `BCP_TIME_W-1:0] run_clock,
+    input                        run_clock_valid,
     input                        m_valid,
-    input [   `BCP_SINGLE_W-1:0] m_single,
+    input [`BCP_MERGE_SINGLE_W-1:0] m_single,
     input                        m_ready,
-    input [     `BCP_TIME_W-1:0] m_bound,
+    input [`BCP_MERGE_TIME_W-1:0] m_bound,
     input                        m_bound_valid,
     input                        m_closed,
-    input                        seed_valid,
+    input                        seed_request,
     input                        single_in,
     input                        drop,
     input                        overflow,
@@ -23,6 +25,8 @@ module bcp_ingress_checker (
     input                        timed_out_reg,
     input                        held_valid_reg,
     input                        held_run_reg,
+    input                        word_counts,
+    input                        word_error,
     input                        word_open,
     input [     `BCP_TIME_W-1:0] word_time,
     input                        sorter_insert,
@@ -34,6 +38,8 @@ module bcp_ingress_checker (
 );
 
   localparam TIME_W = `BCP_TIME_W;
+  localparam MERGE_TIME_W = `BCP_MERGE_TIME_W;
+  localparam logic [TIME_W-1:0] RANGE_LIMIT = `BCP_RANGE_LIMIT;
   localparam KEY_W = `BCP_SORT_TIME_W;
   localparam int SORT_DEPTH = 8;
   localparam int DISORDER = `BCP_DISORDER;
@@ -41,14 +47,15 @@ module bcp_ingress_checker (
   localparam [KEY_W-1:0] OFFSET_HIGH = KEY_W'(DISORDER);
   localparam [KEY_W-1:0] OFFSET_LOW = KEY_W'(-SORT_SPAN);
 
-  logic        [TIME_W-1:0] output_time;
+  logic  [MERGE_TIME_W-1:0] output_time;
+  logic  [MERGE_TIME_W-1:0] effective;
+  logic                     word_in_range;
   logic        [TIME_W-1:0] shadow_time_reg  [SORT_DEPTH];
   int                       shadow_count_reg;
   logic        [TIME_W-1:0] shadow_head;
   logic signed [TIME_W-1:0] shadow_distance;
   logic                     run_idle;
   logic                     run_active;
-  logic                     seed_seen_reg;
   logic                     timeout_seen_reg;
   logic                     output_seen_reg;
   logic        [TIME_W-1:0] output_time_reg;
@@ -59,7 +66,16 @@ module bcp_ingress_checker (
     return (distance != '0) && !distance[TIME_W-1];
   endfunction
 
-  assign output_time = m_single[`BCP_SINGLE_TIME];
+  function automatic logic earlier_merge(input logic [MERGE_TIME_W-1:0] first,
+                                        input logic [MERGE_TIME_W-1:0] second);
+    logic [MERGE_TIME_W-1:0] distance;
+    distance = second - first;
+    return (distance != '0) && !distance[MERGE_TIME_W-1];
+  endfunction
+
+  assign output_time = m_single[`BCP_MERGE_SINGLE_TIME];
+  assign effective = m_valid ? output_time : m_bound;
+  assign word_in_range = (word_time - run_clock + RANGE_LIMIT) < 2 * RANGE_LIMIT;
   assign shadow_head = shadow_time_reg[0];
   assign shadow_distance = $signed(bound_reg - shadow_head);
   assign run_idle = (run_state == `BCP_STATE_IDLE);
@@ -68,15 +84,13 @@ module bcp_ingress_checker (
   // run history
   always_ff @(posedge clk) begin
     if (!rst_n || run_idle) begin
-      seed_seen_reg    <= 1'b0;
       timeout_seen_reg <= 1'b0;
       output_seen_reg  <= 1'b0;
     end else begin
-      if (seed_valid) seed_seen_reg <= 1'b1;
       if (timeout) timeout_seen_reg <= 1'b1;
       if (m_valid && m_ready) begin
         output_seen_reg <= 1'b1;
-        output_time_reg <= output_time;
+        output_time_reg <= head_time;
       end
     end
   end
@@ -121,9 +135,11 @@ module bcp_ingress_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     bound_valid_reg && !run_idle |=> !bound_valid_reg || !earlier(bound_reg, $past(bound_reg)));
 
-  output_bound_rising :
+  // The merge compares the head when there is one and the bound otherwise,
+  // so that effective bound must never fall.
+  effective_bound_rising :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_bound_valid |=> !m_bound_valid || !earlier(m_bound, $past(m_bound)));
+    m_bound_valid |=> !m_bound_valid || !earlier_merge(effective, $past(effective)));
 
   // The earliest entry must stay within the window in which the 18-bit key
   // rebuilds it from B. The offset alone can alias, so the rebuilt time is
@@ -153,22 +169,21 @@ module bcp_ingress_checker (
 
   head_within_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_valid |-> !earlier(bound_reg, output_time));
+    m_valid |-> !earlier(bound_reg, head_time) && m_bound_valid);
 
-  head_after_output_bound :
+  head_is_earliest :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_valid |-> m_bound_valid && !earlier(output_time, m_bound));
-
-  head_after_last_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_valid && $past(m_bound_valid) |-> !earlier(output_time, $past(m_bound)));
+    m_valid |-> output_time == head_time[MERGE_TIME_W-1:0] && head_time == shadow_head);
 
   // Consecutive outputs far apart alias in the modulo compare, so only recent
-  // ones are compared. head_after_last_bound covers the long gaps.
+  // ones are compared. effective_bound_rising covers the long gaps.
   output_ordered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_valid && m_ready && output_seen_reg && (m_bound - output_time_reg < 32'h4000_0000)
-        |-> !earlier(output_time, output_time_reg));
+    m_valid && m_ready && output_seen_reg && (bound_reg - output_time_reg < 32'h4000_0000)
+        |-> !earlier(head_time, output_time_reg));
+
+  ready_with_head :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ready |-> m_valid);
 
   // closing and idle
   closed_empty :
@@ -183,7 +198,8 @@ module bcp_ingress_checker (
   // link handshake
   ready_low_on_open_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !s_axis_tready |-> held_valid_reg && word_open && bound_valid_reg);
+    !s_axis_tready |-> held_valid_reg && word_counts && !word_error &&
+        (!run_clock_valid || word_open && bound_valid_reg));
 
   held_from_run :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -193,6 +209,19 @@ module bcp_ingress_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     held_valid_reg && held_run_reg && module_en |-> !run_idle);
 
+  // run clock
+  seed_from_run_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seed_request |-> !run_clock_valid && word_counts && !word_error);
+
+  insert_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sorter_insert |-> run_clock_valid && word_in_range);
+
+  bound_after_clock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bound_valid_reg && !run_idle |-> run_clock_valid);
+
   // sorter use
   insert_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) sorter_insert |-> !sorter_full);
@@ -201,9 +230,6 @@ module bcp_ingress_checker (
   assert property (@(posedge clk) disable iff (!rst_n) sorter_insert |-> word_open);
 
   // events
-  seed_once :
-  assert property (@(posedge clk) disable iff (!rst_n) seed_valid |-> !seed_seen_reg);
-
   timeout_once :
   assert property (@(posedge clk) disable iff (!rst_n) timeout |-> !timeout_seen_reg);
 
@@ -231,13 +257,15 @@ bind bcp_ingress bcp_ingress_checker ingress_checker (
     .s_axis_tready  (s_axis_tready),
     .run_state      (run_state),
     .module_en      (module_en),
+    .run_clock      (run_clock),
+    .run_clock_valid(run_clock_valid),
     .m_valid        (m_valid),
     .m_single       (m_single),
     .m_ready        (m_ready),
     .m_bound        (m_bound),
     .m_bound_valid  (m_bound_valid),
     .m_closed       (m_closed),
-    .seed_valid     (seed_valid),
+    .seed_request   (seed_request),
     .single_in      (single_in),
     .drop           (drop),
     .overflow       (overflow),
@@ -247,6 +275,8 @@ bind bcp_ingress bcp_ingress_checker ingress_checker (
     .timed_out_reg  (timed_out_reg),
     .held_valid_reg (held_valid_reg),
     .held_run_reg   (held_run_reg),
+    .word_counts    (word_counts),
+    .word_error     (word_error),
     .word_open      (word_open),
     .word_time      (word_time),
     .sorter_insert  (sorter_insert),

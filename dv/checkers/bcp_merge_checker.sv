@@ -5,8 +5,8 @@
 /* verilator lint_off UNUSEDSIGNAL */
 
 module bcp_merge_checker #(
-    parameter int TIME_W   = `BCP_TIME_W,
-    parameter int SINGLE_W = `BCP_SINGLE_W
+    parameter int TIME_W   = `BCP_MERGE_TIME_W,
+    parameter int SINGLE_W = `BCP_MERGE_SINGLE_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,7 +38,14 @@ module bcp_merge_checker #(
   logic [TIME_W-1:0] right_time;
   logic [TIME_W-1:0] left_effective;
   logic [TIME_W-1:0] right_effective;
+  logic              left_present;
+  logic              right_present;
+  logic              load;
+  logic              left_allowed;
+  logic              right_allowed;
   logic              history_clear;
+  logic              from_right_reg;
+  logic              last_from_right_reg;
   logic              last_output_seen_reg;
   logic [TIME_W-1:0] last_output_time_reg;
   logic              last_bound_seen_reg;
@@ -55,6 +62,15 @@ module bcp_merge_checker #(
   assign right_time      = s_right_single[TIME_LOW+:TIME_W];
   assign left_effective  = s_left_valid ? left_time : s_left_bound;
   assign right_effective = s_right_valid ? right_time : s_right_bound;
+  assign left_present    = s_left_valid | s_left_bound_valid;
+  assign right_present   = s_right_valid | s_right_bound_valid;
+
+  // release rule: ties go left
+  assign load            = !m_valid || m_ready;
+  assign left_allowed    = s_left_valid &&
+      (s_right_closed || (right_present && !earlier(right_effective, left_effective)));
+  assign right_allowed   = s_right_valid &&
+      (s_left_closed || (left_present && earlier(right_effective, left_effective)));
 
   // A run ends with the node closed, and in IDLE the lanes report no bound,
   // so either one starts a new history. Within a run a node that has
@@ -70,12 +86,18 @@ module bcp_merge_checker #(
       if (m_valid && m_ready) begin
         last_output_seen_reg <= 1'b1;
         last_output_time_reg <= output_time;
+        last_from_right_reg  <= from_right_reg;
       end
       if (m_bound_valid) begin
         last_bound_seen_reg <= 1'b1;
         last_bound_reg      <= m_bound;
       end
     end
+  end
+
+  // side of the held single
+  always_ff @(posedge clk) begin
+    if (s_left_ready || s_right_ready) from_right_reg <= s_right_ready;
   end
 
   // Consecutive outputs far apart alias in the modulo compare, so only recent
@@ -135,6 +157,60 @@ module bcp_merge_checker #(
   ready_with_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!s_left_ready || s_left_valid) && (!s_right_ready || s_right_valid));
+
+  // The properties below restate the merge4 proof, so that simulation checks
+  // them at full width.
+  release_left :
+  assert property (@(posedge clk) disable iff (!rst_n) s_left_ready == (load && left_allowed));
+
+  release_right :
+  assert property (@(posedge clk) disable iff (!rst_n) s_right_ready == (load && right_allowed));
+
+  // nothing lost or duplicated
+  taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_left_ready || s_right_ready |=> m_valid &&
+        m_single == $past(s_right_ready ? s_right_single : s_left_single));
+
+  nothing_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load && !s_left_ready && !s_right_ready |=> !m_valid);
+
+  // ties leave the left side first
+  tie_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_valid && m_ready && last_output_seen_reg && output_time == last_output_time_reg &&
+        last_from_right_reg && (last_bound_reg - last_output_time_reg < RECENT) |-> from_right_reg);
+
+  head_before_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_valid && from_right_reg && !s_left_closed |-> earlier(output_time, left_effective));
+
+  // held single and bound against the sides. A node keeps its bound and
+  // closed flag for a cycle after the lanes reopen at the end of a run, so the
+  // bound checks wait for the closed flag to clear.
+  head_within_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_valid && !s_left_closed |-> !earlier(left_effective, output_time));
+
+  head_within_right :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_valid && !s_right_closed |-> !earlier(right_effective, output_time));
+
+  bound_within_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_bound_valid && !m_closed && !s_left_closed |-> !earlier(left_effective, m_bound));
+
+  bound_within_right :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_bound_valid && !m_closed && !s_right_closed |-> !earlier(right_effective, m_bound));
+
+  bound_needs_sides :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_bound_valid && !m_closed |-> (s_left_closed || left_present) && (s_right_closed || right_present));
+
+  closed_sides :
+  assert property (@(posedge clk) disable iff (!rst_n) m_closed |-> $past(s_left_closed && s_right_closed));
 
 endmodule
 
