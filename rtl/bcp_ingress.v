@@ -58,7 +58,7 @@ module bcp_ingress #(
   wire                    word_heartbeat;
   wire                    word_error;
   wire [      TIME_W-1:0] word_time;
-  wire [      TIME_W-1:0] word_time_early;
+  wire [      TIME_W-1:0] raise_time;
 
   // run and lane state
   wire                    run_idle;
@@ -90,7 +90,8 @@ module bcp_ingress #(
   wire [     UPPER_W-1:0] head_upper;
   wire [      TIME_W-1:0] head_time;
   wire [       KEY_W-1:0] cap_offset;
-  wire [      TIME_W-1:0] cap_time;
+  wire                    cap_select;
+  wire [      TIME_W-1:0] head_raise_time;
 
   // word against R and B
   wire [TIME_W-1:RANGE_W] range_high;
@@ -154,7 +155,9 @@ module bcp_ingress #(
   assign word_heartbeat = (held_kind_reg == `BCP_KIND_HEARTBEAT);
   assign word_error = held_kind_reg[1];
   assign word_time = held_time_reg[TIME_W-1:0];
-  assign word_time_early = word_time - DISORDER;
+
+  // a single raises B to its time minus DISORDER, a heartbeat to its time
+  assign raise_time = word_time - (word_single ? DISORDER : {TIME_W{1'b0}});
 
   // lane state
   assign run_idle = (run_state == `BCP_STATE_IDLE);
@@ -180,7 +183,6 @@ module bcp_ingress #(
       {{(UPPER_W - 1) {head_offset[KEY_W-1] & ~head_below}}, head_offset[KEY_W-1] ^ head_below};
   assign head_time = {head_upper, sorter_head_key};
   assign cap_offset = head_offset + SORT_SPAN[KEY_W-1:0];
-  assign cap_time = bound_reg + {{(TIME_W - KEY_W) {1'b0}}, cap_offset};
 
   // range check against the run clock
   assign {range_high, unused_range_low} = word_time - run_clock;
@@ -248,9 +250,14 @@ module bcp_ingress #(
       .full        (sorter_full)
   );
 
-  // A forced release only raises B to the earliest entry. The entry leaves
-  // once the merge takes it, and the waiting single is checked against the
-  // new B after that. A released entry never raises B, because it is due.
+  // A forced release, and a closed lane, raise B to the earliest entry, and
+  // a word that waits beyond the span raises it to that entry plus the span.
+  // The entry then leaves once the merge takes it, and a waiting single is
+  // checked against the new B after that. A released entry never raises B,
+  // because it is due.
+  assign cap_select = ~forced & ~(lane_closed & head_ahead);
+  assign head_raise_time = head_time + (cap_select ? SORT_SPAN : {TIME_W{1'b0}});
+
   always @* begin
     bound_next       = bound_reg;
     bound_valid_next = bound_valid_reg;
@@ -258,16 +265,13 @@ module bcp_ingress #(
     if (run_idle) begin
       bound_valid_next = 1'b0;
     end else if (seeding) begin
-      bound_next       = word_single ? word_time_early : word_time;
+      bound_next       = raise_time;
       bound_valid_next = 1'b1;
-    end else if (forced | (lane_closed & head_ahead)) begin
-      bound_next = head_time;
-    end else if (heartbeat_keep) begin
-      bound_next = word_time;
-    end else if (heartbeat_wait | (single_wait & beyond_span & beyond_cap)) begin
-      bound_next = cap_time;
-    end else if ((single_store | (single_wait & beyond_span)) & raises_bound) begin
-      bound_next = word_time_early;
+    end else if (forced | (lane_closed & head_ahead) | heartbeat_wait |
+                 (single_wait & beyond_span & beyond_cap)) begin
+      bound_next = head_raise_time;
+    end else if (heartbeat_keep | ((single_store | (single_wait & beyond_span)) & raises_bound)) begin
+      bound_next = raise_time;
     end
   end
 

@@ -117,8 +117,11 @@ module bcp_merge (
       localparam LEFT = (node == NODES - 1) ? 2 * node + 1 : 2 * node;
       localparam RIGHT = (node == NODES - 1) ? 2 * node : 2 * node + 1;
       localparam OUTPUT = LANES + node;
+      localparam SIDES_ARE_NODES = (node >= LANES / 2) ? 1 : 0;
 
-      bcp_merge_node merge_node (
+      bcp_merge_node #(
+          .SIDES_ARE_NODES(SIDES_ARE_NODES)
+      ) merge_node (
           .clk                (clk),
           .rst_n              (rst_n),
           .s_left_valid       (stream_valid[LEFT]),

@@ -1,8 +1,9 @@
 `include "bcp_defs.vh"
 
 module bcp_merge_node #(
-    parameter TIME_W   = `BCP_MERGE_TIME_W,
-    parameter SINGLE_W = `BCP_MERGE_SINGLE_W
+    parameter TIME_W          = `BCP_MERGE_TIME_W,
+    parameter SINGLE_W        = `BCP_MERGE_SINGLE_W,
+    parameter SIDES_ARE_NODES = 0
 ) (
     input                 clk,
     input                 rst_n,
@@ -53,29 +54,33 @@ module bcp_merge_node #(
   wire                load_enable;
   wire                hold;
 
-  // effective bounds
-  assign left_effective  = s_left_valid ? s_left_single[TIME_LOW+:TIME_W] : s_left_bound;
-  assign right_effective = s_right_valid ? s_right_single[TIME_LOW+:TIME_W] : s_right_bound;
-  assign left_present    = s_left_valid | s_left_bound_valid;
-  assign right_present   = s_right_valid | s_right_bound_valid;
+  // A node holding a single always shows that single's time as its bound, so
+  // a side that is a node needs no select for its effective bound. A lane
+  // shows its own bound beside its head.
+  assign left_effective  = (s_left_valid && SIDES_ARE_NODES == 0) ?
+      s_left_single[TIME_LOW+:TIME_W] : s_left_bound;
+  assign right_effective = (s_right_valid && SIDES_ARE_NODES == 0) ?
+      s_right_single[TIME_LOW+:TIME_W] : s_right_bound;
+  assign left_present = s_left_valid | s_left_bound_valid;
+  assign right_present = s_right_valid | s_right_bound_valid;
 
   // One subtraction serves both orders. The left side wins ties, and the
   // right side needs the left strictly later, which is a distance in the
   // upper half other than its first value.
-  assign distance        = right_effective - left_effective;
-  assign left_first      = ~distance[TIME_W-1];
-  assign right_first     = distance[TIME_W-1] & (|distance[TIME_W-2:0]);
+  assign distance = right_effective - left_effective;
+  assign left_first = ~distance[TIME_W-1];
+  assign right_first = distance[TIME_W-1] & (|distance[TIME_W-2:0]);
 
   // release
-  assign left_go         = s_left_valid & (s_right_closed | (right_present & left_first));
-  assign right_go        = s_right_valid & (s_left_closed | (left_present & right_first));
+  assign left_go = s_left_valid & (s_right_closed | (right_present & left_first));
+  assign right_go = s_right_valid & (s_left_closed | (left_present & right_first));
 
   // Keep the ready path to one gate per level, because m_ready can come
   // straight from the parent.
-  assign load_enable     = ~m_valid_reg | m_ready;
-  assign s_left_ready    = load_enable & left_go;
-  assign s_right_ready   = load_enable & right_go;
-  assign hold            = m_valid_reg & ~m_ready;
+  assign load_enable = ~m_valid_reg | m_ready;
+  assign s_left_ready = load_enable & left_go;
+  assign s_right_ready = load_enable & right_go;
+  assign hold = m_valid_reg & ~m_ready;
 
   // output register
   always @* begin
@@ -89,15 +94,15 @@ module bcp_merge_node #(
     end
   end
 
-  // A held single is never later than the effective bounds of the sides, so
-  // it sets the bound on its own. Both sides closed and nothing held keeps
-  // the last bound, which the parent ignores anyway.
+  // A single is loaded only when it is the earlier side, so the bound loaded
+  // with it is its own time. A held single is never later than the effective
+  // bounds of the sides, so the bound stays while it waits. Both sides closed
+  // and nothing held keeps the last bound, which the parent ignores anyway.
   always @* begin
     m_bound_next       = m_bound_reg;
     m_bound_valid_next = m_bound_valid_reg;
 
     if (hold) begin
-      m_bound_next       = m_single_reg[TIME_LOW+:TIME_W];
       m_bound_valid_next = 1'b1;
     end else if ((~s_left_closed & ~left_present) | (~s_right_closed & ~right_present)) begin
       m_bound_valid_next = 1'b0;

@@ -126,6 +126,9 @@ module bcp_merge_checker #(
       m_bound, last_bound_reg
   ));
 
+  bound_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_bound == output_time);
+
   bound_with_head :
   assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_bound_valid);
 

@@ -117,9 +117,11 @@ module bcp_merge4_formal #(
       localparam RIGHT = LEFT + 1;
       localparam OUTPUT = LANES + node;
 
+      // the root takes two nodes, as every node above the leaves does
       bcp_merge_node #(
-          .TIME_W  (TIME_W),
-          .SINGLE_W(SINGLE_W)
+          .TIME_W         (TIME_W),
+          .SINGLE_W       (SINGLE_W),
+          .SIDES_ARE_NODES(node == 2 ? 1 : 0)
       ) merge_node (
           .clk                (clk),
           .rst_n              (rst_n),
@@ -366,6 +368,7 @@ module bcp_merge4_formal #(
           assert (!(bound_valid && stream_open[LEFT]) || at_or_before(bound, left_effective));
           assert (!(bound_valid && stream_open[RIGHT]) || at_or_before(bound, right_effective));
           assert (!valid || at_or_before(bound, head_time));
+          assert (!valid || bound == head_time);
           assert (!(valid && stream_open[LEFT]) || at_or_before(head_time, left_effective));
           assert (!(valid && stream_open[RIGHT]) || at_or_before(head_time, right_effective));
           assert (!(valid && head_lane >= RIGHT_LANE && stream_open[LEFT]) || head_before_left);
