@@ -46,6 +46,7 @@ module bcp_ingress #(
 
   localparam [TIME_W-1:0] DISORDER = `BCP_DISORDER;
   localparam [TIME_W-1:0] SORT_SPAN = `BCP_SORT_SPAN;
+  localparam [TIME_W-1:0] CAP_SPAN = `BCP_SORT_SPAN + `BCP_DISORDER;
   localparam [MOD_W-1:0] MODULE_NUMBER = MODULE_ID[MOD_W-1:0];
 
   // input register
@@ -66,7 +67,7 @@ module bcp_ingress #(
   wire                    lane_open;
   wire                    lane_closed;
   wire                    word_counts;
-  wire                    word_timed;
+  wire                    word_timestamped;
   wire                    word_open;
 
   // sorter
@@ -89,7 +90,6 @@ module bcp_ingress #(
   wire                    head_ahead;
   wire [     UPPER_W-1:0] head_upper;
   wire [      TIME_W-1:0] head_time;
-  wire [       KEY_W-1:0] cap_offset;
   wire                    cap_select;
   wire [      TIME_W-1:0] head_raise_time;
 
@@ -106,7 +106,7 @@ module bcp_ingress #(
   wire                    word_above_bound;
   wire                    word_far;
   wire                    raises_bound;
-  wire [       GAP_W-1:0] span_gap;
+  wire [       GAP_W-1:0] entry_gap;
   wire                    beyond_span;
   wire                    beyond_cap;
 
@@ -168,7 +168,7 @@ module bcp_ingress #(
   // A held word belongs to the run it was taken in, so a word taken at the
   // edge that starts the drain is still checked and stored as a run word.
   assign word_counts = held_valid_reg & held_run_reg & module_en;
-  assign word_timed = word_counts & ~word_error;
+  assign word_timestamped = word_counts & ~word_error;
   assign word_open = word_counts & ~timed_out_reg;
 
   // Every stored time lies within 131,071 LSB of B, so the 18-bit difference
@@ -182,7 +182,6 @@ module bcp_ingress #(
   assign head_upper      = bound_reg[TIME_W-1:KEY_W] +
       {{(UPPER_W - 1) {head_offset[KEY_W-1] & ~head_below}}, head_offset[KEY_W-1] ^ head_below};
   assign head_time = {head_upper, sorter_head_key};
-  assign cap_offset = head_offset + SORT_SPAN[KEY_W-1:0];
 
   // range check against the run clock
   assign {range_high, unused_range_low} = word_time - run_clock;
@@ -194,17 +193,18 @@ module bcp_ingress #(
   assign word_above_bound = |word_delta;
   assign raises_bound = (word_delta[TIME_W-2:0] > DISORDER[TIME_W-2:0]);
 
-  // Span checks, distances measured from the earliest entry plus the span.
-  // The narrow gap is exact for words within 2^26 of B, and a word farther
-  // ahead is beyond the span whatever the gap says.
+  // Span checks, distances measured from the earliest entry. The narrow gap
+  // is exact for words within 2^26 of B, and a word farther ahead is beyond
+  // the span whatever the gap says.
   assign word_far = |word_delta[TIME_W-2:GAP_W-1];
-  assign span_gap = word_delta[GAP_W-1:0] - {{(GAP_W - KEY_W) {1'b0}}, cap_offset};
-  assign beyond_span = ~sorter_empty & (word_far | (~span_gap[GAP_W-1] & (|span_gap)));
-  assign beyond_cap = word_far | (~span_gap[GAP_W-1] & (span_gap[GAP_W-2:0] > DISORDER[GAP_W-2:0]));
+  assign entry_gap = word_delta[GAP_W-1:0] - {{(GAP_W - KEY_W) {head_offset[KEY_W-1]}}, head_offset};
+  assign beyond_span = ~sorter_empty &
+      (word_far | (~entry_gap[GAP_W-1] & (entry_gap > SORT_SPAN[GAP_W-1:0])));
+  assign beyond_cap = word_far | (~entry_gap[GAP_W-1] & (entry_gap > CAP_SPAN[GAP_W-1:0]));
 
   // outcome
   assign offer = word_open;
-  assign clock_wait = word_timed & ~run_clock_valid;
+  assign clock_wait = word_timestamped & ~run_clock_valid;
   assign checked = offer & ~word_error & run_clock_valid & word_in_range;
   assign seeding = checked & ~bound_valid_reg;
   assign single_fits = checked & bound_valid_reg & word_single & ~word_late;
@@ -218,7 +218,8 @@ module bcp_ingress #(
   assign word_kept = seeding | single_store | heartbeat_keep;
   assign transfer = held_valid_reg & ~word_wait;
   assign single_counted = transfer & word_counts & word_single;
-  assign single_dropped  = single_counted & (timed_out_reg | ~word_in_range | (bound_valid_reg & word_late));
+  assign single_dropped = single_counted &
+      (timed_out_reg | ~word_in_range | (bound_valid_reg & word_late));
 
   // tready comes from the held word and lane state only, so no path runs
   // from the link data to tready. A full sorter holds the word even when its

@@ -27,7 +27,6 @@ module bcp_merge (
   localparam SINGLE_W = `BCP_MERGE_SINGLE_W;
   localparam FULL_TIME_W = `BCP_TIME_W;
   localparam UPPER_W = FULL_TIME_W - TIME_W;
-  localparam FIELDS_W = SINGLE_W - TIME_W;
 
   // Streams 0 to 23 are the lanes and stream 24 + n is the output of node n.
   // Node n merges streams 2n and 2n + 1, so the levels hold 12, 6, 3, 1 and 1
@@ -48,43 +47,40 @@ module bcp_merge (
   assign stream_closed[LANES-1:0]          = s_closed;
 
   // root
-  wire [   SINGLE_W-1:0] root_single;
-  wire [     TIME_W-1:0] root_time;
-  wire [     TIME_W-1:0] root_bound;
-  wire                   root_bound_valid;
+  wire [SINGLE_W-1:0] root_single;
+  wire [  TIME_W-1:0] root_bound;
+  wire                root_bound_valid;
 
   // full-time reference
-  reg                    reference_valid_reg;
-  reg                    reference_valid_next;
-  reg  [FULL_TIME_W-1:0] reference_reg;
-  wire [     TIME_W-1:0] clock_low;
-  wire [     TIME_W-1:0] clock_distance;
-  wire [    UPPER_W-1:0] clock_upper;
-  wire [    UPPER_W-1:0] bound_upper;
-  wire [    UPPER_W-1:0] time_upper;
-  wire [FULL_TIME_W-1:0] bound_full;
+  reg                 reference_valid_reg;
+  reg                 reference_valid_next;
+  reg  [ UPPER_W-1:0] reference_upper_reg;
+  reg                 reference_top_reg;
+  wire [    TIME_W:0] clock_difference;
+  wire                clock_behind;
+  wire                clock_borrow;
+  wire [ UPPER_W-1:0] clock_upper;
+  wire                bound_wraps;
+  wire [ UPPER_W-1:0] bound_upper;
 
   assign root_single = stream_single[(STREAMS-1)*SINGLE_W+:SINGLE_W];
-  assign root_time = root_single[FIELDS_W+:TIME_W];
   assign root_bound = stream_bound[(STREAMS-1)*TIME_W+:TIME_W];
   assign root_bound_valid = stream_bound_valid[STREAMS-1];
   assign stream_ready[STREAMS-1] = m_ready;
 
-  // The root bound never falls and moves less than 2^27 between cycles, so
-  // the last full bound extends it by one possible carry. The first bound of
-  // a run lies within 2^26 of R, either side, and is extended from R.
-  assign clock_low = run_clock[TIME_W-1:0];
-  assign clock_distance = root_bound - clock_low;
-  assign clock_upper    = run_clock[FULL_TIME_W-1:TIME_W] +
-      {{(UPPER_W - 1) {clock_distance[TIME_W-1] & (root_bound > clock_low)}},
-       clock_distance[TIME_W-1] ? (root_bound > clock_low) : (root_bound < clock_low)};
-  assign bound_upper    = reference_valid_reg ?
-      reference_reg[FULL_TIME_W-1:TIME_W] + {{(UPPER_W - 1) {1'b0}}, root_bound < reference_reg[TIME_W-1:0]} :
-      clock_upper;
-  assign bound_full = {bound_upper, root_bound};
+  // The first bound of a run lies within 2^26 of R, either side, and is
+  // extended from R by the borrow or carry of the difference.
+  assign clock_difference = {1'b0, root_bound} - {1'b0, run_clock[TIME_W-1:0]};
+  assign clock_behind = clock_difference[TIME_W-1];
+  assign clock_borrow = clock_difference[TIME_W];
+  assign clock_upper = run_clock[FULL_TIME_W-1:TIME_W] +
+      {{(UPPER_W - 1) {clock_behind & ~clock_borrow}}, clock_behind ^ clock_borrow};
 
-  // a head is never earlier than the bound beside it, nor 2^26 after it
-  assign time_upper = bound_upper + {{(UPPER_W - 1) {1'b0}}, root_time < root_bound};
+  // Later bounds never fall and move less than 2^26 from one cycle to the
+  // next, so a wrap of the narrow bound shows as its top bit falling.
+  assign bound_wraps = reference_top_reg & ~root_bound[TIME_W-1];
+  assign bound_upper = reference_valid_reg ?
+      reference_upper_reg + {{(UPPER_W - 1) {1'b0}}, bound_wraps} : clock_upper;
 
   always @* begin
     reference_valid_next = reference_valid_reg;
@@ -99,12 +95,17 @@ module bcp_merge (
   end
 
   always @(posedge clk) begin
-    if (root_bound_valid) reference_reg <= bound_full;
+    if (root_bound_valid) begin
+      reference_upper_reg <= bound_upper;
+      reference_top_reg   <= root_bound[TIME_W-1];
+    end
   end
 
+  // A node holding a single shows its time as the bound, so both share the
+  // upper bits.
   assign m_valid       = stream_valid[STREAMS-1];
-  assign m_single      = {time_upper, root_single};
-  assign m_bound       = bound_full;
+  assign m_single      = {bound_upper, root_single};
+  assign m_bound       = {bound_upper, root_bound};
   assign m_bound_valid = root_bound_valid;
   assign m_closed      = stream_closed[STREAMS-1];
 
