@@ -46,42 +46,81 @@ module bcp_hist #(
   localparam TOTAL_W = COUNT_W + LANE_W;
   localparam SATURATED_W = 8;
   localparam INCREMENT_W = WORD_W + LANE_W + 1;
+  localparam FIFO_POINTER_W = $clog2(FIFO_DEPTH);
   localparam FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam SLOT_W = $clog2(SLOTS);
   localparam ORDER_COUNT_W = $clog2(SLOTS + 1);
   localparam WRITE_W = $clog2(WRITES);
   localparam WRITE_POINTER_W = WRITE_W + 1;
+  localparam TABLE_W = WORD_W + DATA_W;
+
+  // slot states
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] SLOT_FREE = 2'd0;
+  localparam [STATE_W-1:0] SLOT_READ = 2'd1;
+  localparam [STATE_W-1:0] SLOT_FORWARD = 2'd2;
+  localparam [STATE_W-1:0] SLOT_SETTLE = 2'd3;
 
   // a lane count at its maximum takes no more increments
   localparam [COUNT_W-1:0] COUNT_FULL = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
-
-  integer entry;
 
   wire idle_state;
 
   assign idle_state = (run_state == `BCP_STATE_IDLE);
 
   // increment fifo, cleared between runs
-  wire                    fifo_valid;
-  wire                    fifo_pop;
-  wire [ INCREMENT_W-1:0] fifo_data;
-  wire [FIFO_COUNT_W-1:0] fifo_count;
+  reg  [        FIFO_POINTER_W-1:0] fifo_write_pointer_reg;
+  reg  [        FIFO_POINTER_W-1:0] fifo_write_pointer_next;
+  reg  [        FIFO_POINTER_W-1:0] fifo_read_pointer_reg;
+  reg  [        FIFO_POINTER_W-1:0] fifo_read_pointer_next;
+  reg  [          FIFO_COUNT_W-1:0] fifo_count_reg;
+  reg  [          FIFO_COUNT_W-1:0] fifo_count_next;
+  reg                               fifo_settle_reg;
+  wire                              fifo_push;
+  wire                              fifo_valid;
+  wire                              fifo_pop;
+  wire [           INCREMENT_W-1:0] fifo_data;
 
-  bcp_fifo #(
+  wire [FIFO_DEPTH*INCREMENT_W-1:0] fifo_rows;
+
+  assign s_ready = (fifo_count_reg != FIFO_DEPTH[FIFO_COUNT_W-1:0]);
+  assign fifo_push = s_valid && s_ready;
+
+  // The row written last cycle is still settling, so a lone entry waits one
+  // more cycle before it can be read.
+  assign fifo_valid = (fifo_count_reg > {{(FIFO_COUNT_W - 1) {1'b0}}, 1'b1}) ||
+      ((fifo_count_reg != {FIFO_COUNT_W{1'b0}}) && !fifo_settle_reg);
+
+  always @* begin
+    fifo_write_pointer_next = fifo_write_pointer_reg;
+    fifo_read_pointer_next  = fifo_read_pointer_reg;
+    fifo_count_next         = fifo_count_reg;
+
+    if (idle_state) begin
+      fifo_write_pointer_next = {FIFO_POINTER_W{1'b0}};
+      fifo_read_pointer_next  = {FIFO_POINTER_W{1'b0}};
+      fifo_count_next         = {FIFO_COUNT_W{1'b0}};
+    end else begin
+      if (fifo_push) fifo_write_pointer_next = fifo_write_pointer_reg + 1'b1;
+      if (fifo_pop) fifo_read_pointer_next = fifo_read_pointer_reg + 1'b1;
+      if (fifo_push && !fifo_pop) fifo_count_next = fifo_count_reg + 1'b1;
+      if (!fifo_push && fifo_pop) fifo_count_next = fifo_count_reg - 1'b1;
+    end
+  end
+
+  bcp_latch_rf #(
       .DEPTH(FIFO_DEPTH),
       .WIDTH(INCREMENT_W)
   ) increments (
       .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (idle_state),
-      .s_valid(s_valid),
-      .s_ready(s_ready),
-      .s_data ({s_address[ADDR_W-1:OFFSET_W], s_lane, s_negative}),
-      .m_valid(fifo_valid),
-      .m_ready(fifo_pop),
-      .m_data (fifo_data),
-      .count  (fifo_count)
+      .wr_en  (fifo_push),
+      .wr_addr(fifo_write_pointer_reg),
+      .wr_data({s_address[ADDR_W-1:OFFSET_W], s_lane, s_negative}),
+      .rd_en  (fifo_valid),
+      .rd_addr(fifo_read_pointer_reg),
+      .rd_data(fifo_data),
+      .rows   (fifo_rows)
   );
 
   // the increments are word aligned
@@ -108,38 +147,55 @@ module bcp_hist #(
   end
 
   // slots
-  reg  [   SLOTS-1:0] slot_busy_reg;
-  reg  [   SLOTS-1:0] slot_busy_next;
-  reg  [  WORD_W-1:0] slot_word_reg      [0:SLOTS-1];
-  reg  [  WORD_W-1:0] slot_word_next     [0:SLOTS-1];
-  reg  [   SLOTS-1:0] slot_negative_reg;
-  reg  [   SLOTS-1:0] slot_negative_next;
-  reg  [COUNTS_W-1:0] slot_count_reg     [0:SLOTS-1];
-  reg  [COUNTS_W-1:0] slot_count_next    [0:SLOTS-1];
+  reg [ STATE_W-1:0] slot_state_reg     [0:SLOTS-1];
+  reg [ STATE_W-1:0] slot_state_next    [0:SLOTS-1];
+  reg [  WORD_W-1:0] slot_word_reg      [0:SLOTS-1];
+  reg [  WORD_W-1:0] slot_word_next     [0:SLOTS-1];
+  reg [   SLOTS-1:0] slot_negative_reg;
+  reg [   SLOTS-1:0] slot_negative_next;
+  reg [COUNTS_W-1:0] slot_count_reg     [0:SLOTS-1];
+  reg [COUNTS_W-1:0] slot_count_next    [0:SLOTS-1];
+  reg [ WRITE_W-1:0] slot_source_reg    [0:SLOTS-1];
+  reg [ WRITE_W-1:0] slot_source_next   [0:SLOTS-1];
+  reg [   SLOTS-1:0] slot_busy;
+  reg [   SLOTS-1:0] slot_forward;
+
+  always @* begin : slot_flags
+    integer slot;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_busy[slot]    = (slot_state_reg[slot] != SLOT_FREE);
+      slot_forward[slot] = (slot_state_reg[slot] == SLOT_FORWARD);
+    end
+  end
 
   // read address
-  reg                 ar_valid_reg;
-  reg                 ar_valid_next;
-  reg  [  WORD_W-1:0] ar_word_reg;
-  reg  [  WORD_W-1:0] ar_word_next;
-  wire                ar_open;
+  reg               ar_valid_reg;
+  reg               ar_valid_next;
+  reg  [WORD_W-1:0] ar_word_reg;
+  reg  [WORD_W-1:0] ar_word_next;
+  wire              ar_open;
 
   assign ar_open = !ar_valid_reg || m_axi_arready;
 
   // apply
+  wire                read_fire;
+  wire                forward_fire;
   wire                apply_fire;
   wire                apply_error;
+  wire [  SLOT_W-1:0] read_slot;
   wire [  SLOT_W-1:0] apply_slot;
   wire [COUNTS_W-1:0] apply_counts;
   wire                apply_negative;
   wire [  WORD_W-1:0] apply_word;
+  wire [  DATA_W-1:0] apply_base;
   wire [  DATA_W-1:0] apply_data;
   wire [COUNTS_W-1:0] apply_lost;
   reg  [ TOTAL_W-1:0] apply_total;
   reg  [ TOTAL_W-1:0] apply_lost_total;
   wire                write_push;
   wire                write_full;
-  wire                write_match;
+  wire                table_match;
+  reg  [ WRITE_W-1:0] table_entry;
 
   // tracker lookup
   reg  [   SLOTS-1:0] slot_match;
@@ -148,13 +204,15 @@ module bcp_hist #(
   reg                 free_found;
   reg  [  SLOT_W-1:0] free_slot;
   wire                head_merge;
+  wire                head_read;
+  wire                head_forward;
   wire                head_allocate;
 
   always @* begin : slot_match_search
     integer slot;
     integer lane;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_match[slot] = slot_busy_reg[slot] && (slot_word_reg[slot] == head_word_reg);
+      slot_match[slot] = slot_busy[slot] && (slot_word_reg[slot] == head_word_reg);
 
       slot_full[slot]  = 1'b0;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -163,9 +221,11 @@ module bcp_hist #(
           slot_full[slot] = 1'b1;
       end
 
-      // The slot whose read data is applied in this cycle takes no merge, so
-      // the head waits and finds the word in the write table next cycle.
-      slot_open[slot] = (slot_negative_reg[slot] == head_negative_reg) && !slot_full[slot] &&
+      // A slot applied in this cycle or settling after its apply takes no
+      // merge, so the head waits until the new table entry can be read.
+      slot_open[slot] = ((slot_state_reg[slot] == SLOT_READ) ||
+                         (slot_state_reg[slot] == SLOT_FORWARD)) &&
+          (slot_negative_reg[slot] == head_negative_reg) && !slot_full[slot] &&
           !(apply_fire && (apply_slot == slot[SLOT_W-1:0]));
     end
   end
@@ -175,7 +235,7 @@ module bcp_hist #(
     free_found = 1'b0;
     free_slot  = {SLOT_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (!free_found && !slot_busy_reg[slot]) begin
+      if (!free_found && !slot_busy[slot]) begin
         free_found = 1'b1;
         free_slot  = slot[SLOT_W-1:0];
       end
@@ -183,7 +243,9 @@ module bcp_hist #(
   end
 
   assign head_merge = head_valid_reg && |(slot_match & slot_open);
-  assign head_allocate = head_valid_reg && !(|slot_match) && !write_match && free_found && ar_open;
+  assign head_read = head_valid_reg && !(|slot_match) && !table_match && free_found && ar_open;
+  assign head_forward = head_valid_reg && !(|slot_match) && table_match && free_found;
+  assign head_allocate = head_read || head_forward;
   assign head_take = head_merge || head_allocate;
 
   // slot updates
@@ -192,17 +254,20 @@ module bcp_hist #(
     integer lane;
     lane = 0;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_busy_next[slot] = slot_busy_reg[slot];
+      slot_state_next[slot] = slot_state_reg[slot];
       slot_word_next[slot] = slot_word_reg[slot];
       slot_negative_next[slot] = slot_negative_reg[slot];
       slot_count_next[slot] = slot_count_reg[slot];
+      slot_source_next[slot] = slot_source_reg[slot];
 
-      if (apply_fire && (apply_slot == slot[SLOT_W-1:0])) slot_busy_next[slot] = 1'b0;
+      if (slot_state_reg[slot] == SLOT_SETTLE) slot_state_next[slot] = SLOT_FREE;
+      if (apply_fire && (apply_slot == slot[SLOT_W-1:0])) slot_state_next[slot] = SLOT_SETTLE;
 
       if (head_allocate && (free_slot == slot[SLOT_W-1:0])) begin
-        slot_busy_next[slot] = 1'b1;
+        slot_state_next[slot] = head_forward ? SLOT_FORWARD : SLOT_READ;
         slot_word_next[slot] = head_word_reg;
         slot_negative_next[slot] = head_negative_reg;
+        slot_source_next[slot] = table_entry;
         for (lane = 0; lane < LANES; lane = lane + 1) begin
           if (head_lane_reg == lane[LANE_W-1:0])
             slot_count_next[slot][lane*COUNT_W+:COUNT_W] = COUNT_ONE;
@@ -225,13 +290,13 @@ module bcp_hist #(
     ar_valid_next = ar_valid_reg;
     ar_word_next  = ar_word_reg;
     if (m_axi_arready) ar_valid_next = 1'b0;
-    if (head_allocate) begin
+    if (head_read) begin
       ar_valid_next = 1'b1;
       ar_word_next  = head_word_reg;
     end
   end
 
-  // slot numbers in read issue order, matched to the returning data
+  // read slots in issue order, matched to the returning data
   wire                     order_ready;
   wire                     order_valid;
   wire [ORDER_COUNT_W-1:0] order_count;
@@ -243,29 +308,127 @@ module bcp_hist #(
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (1'b0),
-      .s_valid(head_allocate),
+      .s_valid(head_read),
       .s_ready(order_ready),
       .s_data (free_slot),
       .m_valid(order_valid),
-      .m_ready(apply_fire),
-      .m_data (apply_slot),
+      .m_ready(read_fire),
+      .m_data (read_slot),
       .count  (order_count)
   );
 
-  // Every busy slot has a place in the queue and data only returns for a
-  // busy slot. The count and flags are left for the checker.
+  // Every read slot has a place in the queue and data only returns for a
+  // read slot. The count and flags are left for the checker.
   (* maybe_unused *)
-  wire [ORDER_COUNT_W+FIFO_COUNT_W+1:0] unused_counts;
+  wire [ORDER_COUNT_W+1:0] unused_counts;
 
-  assign unused_counts = {order_ready, order_valid, order_count, fifo_count};
+  assign unused_counts = {order_ready, order_valid, order_count};
 
-  // apply the gathered counts to the returning word
-  assign apply_fire = m_axi_rvalid && !write_full;
-  assign apply_error = m_axi_rresp[1];
+  // Write table. Entries are taken at the tail when a word is applied, leave
+  // through the AW and W pointers, and stop awaiting B at the head, where the
+  // responses return in order.
+  reg  [         WRITES-1:0] write_busy_reg;
+  reg  [         WRITES-1:0] write_busy_next;
+  reg  [         WRITES-1:0] write_live_reg;
+  reg  [         WRITES-1:0] write_live_next;
+  reg  [WRITE_POINTER_W-1:0] write_tail_reg;
+  reg  [WRITE_POINTER_W-1:0] write_tail_next;
+  reg  [WRITE_POINTER_W-1:0] write_address_pointer_reg;
+  reg  [WRITE_POINTER_W-1:0] write_address_pointer_next;
+  reg  [WRITE_POINTER_W-1:0] write_data_pointer_reg;
+  reg  [WRITE_POINTER_W-1:0] write_data_pointer_next;
+  reg  [WRITE_POINTER_W-1:0] write_head_reg;
+  reg  [WRITE_POINTER_W-1:0] write_head_next;
+  reg                        write_settle_reg;
+  wire [ WRITES*TABLE_W-1:0] table_rows;
+  wire [        TABLE_W-1:0] table_read;
+  reg  [         WORD_W-1:0] write_word                 [0:WRITES-1];
+  reg  [         DATA_W-1:0] write_data                 [0:WRITES-1];
+  reg  [         WRITES-1:0] write_settling;
+  reg  [         WRITES-1:0] write_hit;
+  wire [WRITE_POINTER_W-1:0] write_ready_tail;
+  wire [        WRITE_W-1:0] write_tail_index;
+  wire [        WRITE_W-1:0] write_head_index;
+  wire                       aw_valid;
+  wire                       w_valid;
+  wire                       aw_fire;
+  wire                       w_fire;
+  wire                       b_fire;
+
+  assign write_tail_index = write_tail_reg[WRITE_W-1:0];
+  assign write_head_index = write_head_reg[WRITE_W-1:0];
+  assign write_full = (write_tail_reg[WRITE_W] != write_head_reg[WRITE_W]) &&
+      (write_tail_index == write_head_index);
+
+  // the entry pushed last cycle is settling and is not read yet
+  assign write_ready_tail = write_tail_reg - {{WRITE_W{1'b0}}, write_settle_reg};
+
+  always @* begin : table_lookup
+    integer entry;
+    for (entry = 0; entry < WRITES; entry = entry + 1) begin
+      write_word[entry] = table_rows[entry*TABLE_W+DATA_W+:WORD_W];
+      write_data[entry] = table_rows[entry*TABLE_W+:DATA_W];
+      write_settling[entry] = write_settle_reg &&
+          (write_ready_tail[WRITE_W-1:0] == entry[WRITE_W-1:0]);
+      write_hit[entry] = write_live_reg[entry] && !write_settling[entry] &&
+          (write_word[entry] == head_word_reg);
+    end
+  end
+
+  // at most one live entry holds a word, the youngest write of it
+  always @* begin : table_encode
+    integer entry;
+    table_entry = {WRITE_W{1'b0}};
+    for (entry = 0; entry < WRITES; entry = entry + 1) begin
+      if (write_hit[entry]) table_entry = table_entry | entry[WRITE_W-1:0];
+    end
+  end
+
+  assign table_match = |write_hit;
+
+  // Forwarding. The slot whose source row is next at the tail goes first,
+  // because only its own push may overwrite that row.
+  reg  [ SLOTS-1:0] slot_holds_tail;
+  reg               tail_held;
+  reg               forward_found;
+  reg  [SLOT_W-1:0] forward_slot;
+  reg  [DATA_W-1:0] forward_data;
+  reg               read_turn_reg;
+  wire              read_open;
+  wire              forward_ready;
+
+  always @* begin : forward_search
+    integer slot;
+    tail_held = 1'b0;
+    forward_found = 1'b0;
+    forward_slot = {SLOT_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_holds_tail[slot] = slot_forward[slot] && (slot_source_reg[slot] == write_tail_index);
+      if (slot_holds_tail[slot]) tail_held = 1'b1;
+    end
+    for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
+      if (tail_held ? slot_holds_tail[slot] : slot_forward[slot]) begin
+        forward_found = 1'b1;
+        forward_slot  = slot[SLOT_W-1:0];
+      end
+    end
+    forward_data = write_data[slot_source_reg[forward_slot]];
+  end
+
+  // read data and forwards share the apply stage and take turns
+  assign forward_ready = forward_found && !write_full;
+  assign read_open = !write_full && !tail_held && (!forward_ready || read_turn_reg);
+  assign read_fire = m_axi_rvalid && read_open;
+  assign forward_fire = forward_ready && !read_fire;
+  assign apply_fire = read_fire || forward_fire;
+  assign apply_error = read_fire && m_axi_rresp[1];
+  assign apply_slot = read_fire ? read_slot : forward_slot;
+  assign apply_base = read_fire ? m_axi_rdata : forward_data;
   assign apply_counts = slot_count_reg[apply_slot];
   assign apply_negative = slot_negative_reg[apply_slot];
   assign apply_word = slot_word_reg[apply_slot];
 
+  // apply the gathered counts to the word
   genvar lane_index;
   generate
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : lanes
@@ -273,7 +436,7 @@ module bcp_hist #(
           .BIN_W  (BIN_W),
           .COUNT_W(COUNT_W)
       ) saturate (
-          .bin       (m_axi_rdata[lane_index*BIN_W+:BIN_W]),
+          .bin       (apply_base[lane_index*BIN_W+:BIN_W]),
           .count     (apply_counts[lane_index*COUNT_W+:COUNT_W]),
           .negative  (apply_negative),
           .delay_mode(delay_mode),
@@ -306,56 +469,30 @@ module bcp_hist #(
     end
   end
 
-  // Write table. Entries are taken at the tail when a word is applied, leave
-  // through the AW and W pointers, and are freed at the head by B responses,
-  // which return in order.
-  reg  [         WRITES-1:0] write_busy_reg;
-  reg  [         WRITES-1:0] write_busy_next;
-  reg  [         WORD_W-1:0] write_word_reg             [0:WRITES-1];
-  reg  [         DATA_W-1:0] write_data_reg             [0:WRITES-1];
-  reg  [WRITE_POINTER_W-1:0] write_tail_reg;
-  reg  [WRITE_POINTER_W-1:0] write_tail_next;
-  reg  [WRITE_POINTER_W-1:0] write_address_pointer_reg;
-  reg  [WRITE_POINTER_W-1:0] write_address_pointer_next;
-  reg  [WRITE_POINTER_W-1:0] write_data_pointer_reg;
-  reg  [WRITE_POINTER_W-1:0] write_data_pointer_next;
-  reg  [WRITE_POINTER_W-1:0] write_head_reg;
-  reg  [WRITE_POINTER_W-1:0] write_head_next;
-  reg  [         WRITES-1:0] write_hit;
-  wire [        WRITE_W-1:0] write_tail_index;
-  wire [        WRITE_W-1:0] write_head_index;
-  wire                       aw_load;
-  wire                       w_load;
-  wire                       b_fire;
+  bcp_latch_rf #(
+      .DEPTH(WRITES),
+      .WIDTH(TABLE_W)
+  ) writes (
+      .clk    (clk),
+      .wr_en  (write_push),
+      .wr_addr(write_tail_index),
+      .wr_data({apply_word, apply_data}),
+      .rd_en  (w_valid),
+      .rd_addr(write_data_pointer_reg[WRITE_W-1:0]),
+      .rd_data(table_read),
+      .rows   (table_rows)
+  );
 
-  assign write_tail_index = write_tail_reg[WRITE_W-1:0];
-  assign write_head_index = write_head_reg[WRITE_W-1:0];
-  assign write_full = (write_tail_reg[WRITE_W] != write_head_reg[WRITE_W]) &&
-      (write_tail_index == write_head_index);
-
-  always @* begin
-    for (entry = 0; entry < WRITES; entry = entry + 1) begin
-      write_hit[entry] = write_busy_reg[entry] && (write_word_reg[entry] == head_word_reg);
-    end
-  end
-
-  assign write_match = |write_hit;
-
-  reg              aw_valid_reg;
-  reg              aw_valid_next;
-  reg [WORD_W-1:0] aw_word_reg;
-  reg [WORD_W-1:0] aw_word_next;
-  reg              w_valid_reg;
-  reg              w_valid_next;
-  reg [DATA_W-1:0] w_data_reg;
-  reg [DATA_W-1:0] w_data_next;
-
-  assign aw_load = (write_address_pointer_reg != write_tail_reg) && (!aw_valid_reg || m_axi_awready);
-  assign w_load = (write_data_pointer_reg != write_tail_reg) && (!w_valid_reg || m_axi_wready);
-  assign b_fire = m_axi_bvalid;
+  // AW and W are driven from the table rows, which hold still until B
+  assign aw_valid = (write_address_pointer_reg != write_ready_tail);
+  assign w_valid  = (write_data_pointer_reg != write_ready_tail);
+  assign aw_fire  = aw_valid && m_axi_awready;
+  assign w_fire   = w_valid && m_axi_wready;
+  assign b_fire   = m_axi_bvalid;
 
   always @* begin
     write_busy_next = write_busy_reg;
+    write_live_next = write_live_reg;
     write_tail_next = write_tail_reg;
     write_address_pointer_next = write_address_pointer_reg;
     write_data_pointer_next = write_data_pointer_reg;
@@ -363,33 +500,17 @@ module bcp_hist #(
 
     if (b_fire) begin
       write_busy_next[write_head_index] = 1'b0;
+      write_live_next[write_head_index] = 1'b0;
       write_head_next = write_head_reg + 1'b1;
     end
+    if (forward_fire) write_live_next[slot_source_reg[forward_slot]] = 1'b0;
     if (write_push) begin
       write_busy_next[write_tail_index] = 1'b1;
+      write_live_next[write_tail_index] = 1'b1;
       write_tail_next = write_tail_reg + 1'b1;
     end
-    if (aw_load) write_address_pointer_next = write_address_pointer_reg + 1'b1;
-    if (w_load) write_data_pointer_next = write_data_pointer_reg + 1'b1;
-  end
-
-  always @* begin
-    aw_valid_next = aw_valid_reg;
-    aw_word_next  = aw_word_reg;
-    w_valid_next  = w_valid_reg;
-    w_data_next   = w_data_reg;
-
-    if (m_axi_awready) aw_valid_next = 1'b0;
-    if (aw_load) begin
-      aw_valid_next = 1'b1;
-      aw_word_next  = write_word_reg[write_address_pointer_reg[WRITE_W-1:0]];
-    end
-
-    if (m_axi_wready) w_valid_next = 1'b0;
-    if (w_load) begin
-      w_valid_next = 1'b1;
-      w_data_next  = write_data_reg[write_data_pointer_reg[WRITE_W-1:0]];
-    end
+    if (aw_fire) write_address_pointer_next = write_address_pointer_reg + 1'b1;
+    if (w_fire) write_data_pointer_next = write_data_pointer_reg + 1'b1;
   end
 
   // write errors are counted by the arbiter, and SLVERR and DECERR are alike
@@ -398,31 +519,49 @@ module bcp_hist #(
 
   assign unused_responses = {m_axi_bresp, m_axi_rresp[0]};
 
+  // the fifo is read through its port and W needs only the data of a row
+  (* maybe_unused *)
+  wire [FIFO_DEPTH*INCREMENT_W+WORD_W-1:0] unused_rows;
+
+  assign unused_rows = {fifo_rows, table_read[TABLE_W-1:DATA_W]};
+
   // control registers
-  always @(posedge clk) begin
+  always @(posedge clk) begin : control
+    integer slot;
     if (!rst_n) begin
-      head_valid_reg            <= 1'b0;
-      slot_busy_reg             <= {SLOTS{1'b0}};
+      fifo_write_pointer_reg <= {FIFO_POINTER_W{1'b0}};
+      fifo_read_pointer_reg  <= {FIFO_POINTER_W{1'b0}};
+      fifo_count_reg         <= {FIFO_COUNT_W{1'b0}};
+      fifo_settle_reg        <= 1'b0;
+      head_valid_reg         <= 1'b0;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) slot_state_reg[slot] <= SLOT_FREE;
       ar_valid_reg              <= 1'b0;
+      read_turn_reg             <= 1'b0;
       write_busy_reg            <= {WRITES{1'b0}};
+      write_live_reg            <= {WRITES{1'b0}};
       write_tail_reg            <= {WRITE_POINTER_W{1'b0}};
       write_address_pointer_reg <= {WRITE_POINTER_W{1'b0}};
       write_data_pointer_reg    <= {WRITE_POINTER_W{1'b0}};
       write_head_reg            <= {WRITE_POINTER_W{1'b0}};
-      aw_valid_reg              <= 1'b0;
-      w_valid_reg               <= 1'b0;
+      write_settle_reg          <= 1'b0;
       saturated_reg             <= {SATURATED_W{1'b0}};
     end else begin
-      head_valid_reg            <= head_valid_next;
-      slot_busy_reg             <= slot_busy_next;
-      ar_valid_reg              <= ar_valid_next;
+      fifo_write_pointer_reg <= fifo_write_pointer_next;
+      fifo_read_pointer_reg  <= fifo_read_pointer_next;
+      fifo_count_reg         <= fifo_count_next;
+      fifo_settle_reg        <= fifo_push;
+      head_valid_reg         <= head_valid_next;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) slot_state_reg[slot] <= slot_state_next[slot];
+      ar_valid_reg <= ar_valid_next;
+      if (m_axi_rvalid && forward_ready && !write_full && !tail_held)
+        read_turn_reg <= !read_turn_reg;
       write_busy_reg            <= write_busy_next;
+      write_live_reg            <= write_live_next;
       write_tail_reg            <= write_tail_next;
       write_address_pointer_reg <= write_address_pointer_next;
       write_data_pointer_reg    <= write_data_pointer_next;
       write_head_reg            <= write_head_next;
-      aw_valid_reg              <= aw_valid_next;
-      w_valid_reg               <= w_valid_next;
+      write_settle_reg          <= write_push;
       saturated_reg             <= saturated_next;
     end
   end
@@ -434,29 +573,25 @@ module bcp_hist #(
       {head_word_reg, head_lane_reg, head_negative_reg} <= fifo_data;
     end
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_word_reg[slot]  <= slot_word_next[slot];
-      slot_count_reg[slot] <= slot_count_next[slot];
+      slot_word_reg[slot]   <= slot_word_next[slot];
+      slot_count_reg[slot]  <= slot_count_next[slot];
+      slot_source_reg[slot] <= slot_source_next[slot];
     end
     slot_negative_reg <= slot_negative_next;
     ar_word_reg       <= ar_word_next;
-    if (write_push) begin
-      write_word_reg[write_tail_index] <= apply_word;
-      write_data_reg[write_tail_index] <= apply_data;
-    end
-    aw_word_reg <= aw_word_next;
-    w_data_reg  <= w_data_next;
   end
 
   assign m_axi_arvalid = ar_valid_reg;
   assign m_axi_araddr = {ar_word_reg, {OFFSET_W{1'b0}}};
-  assign m_axi_rready = !write_full;
-  assign m_axi_awvalid = aw_valid_reg;
-  assign m_axi_awaddr = {aw_word_reg, {OFFSET_W{1'b0}}};
-  assign m_axi_wvalid = w_valid_reg;
-  assign m_axi_wdata = w_data_reg;
+  assign m_axi_rready = read_open;
+  assign m_axi_awvalid = aw_valid;
+  assign m_axi_awaddr = {write_word[write_address_pointer_reg[WRITE_W-1:0]], {OFFSET_W{1'b0}}};
+  assign m_axi_wvalid = w_valid;
+  assign m_axi_wdata = table_read[DATA_W-1:0];
   assign m_axi_bready = 1'b1;
   assign saturated = saturated_reg;
-  assign idle = !fifo_valid && !head_valid_reg && (slot_busy_reg == {SLOTS{1'b0}}) &&
-      (write_busy_reg == {WRITES{1'b0}}) && (saturated_reg == {SATURATED_W{1'b0}});
+  assign idle = (fifo_count_reg == {FIFO_COUNT_W{1'b0}}) && !head_valid_reg &&
+      (slot_busy == {SLOTS{1'b0}}) && (write_busy_reg == {WRITES{1'b0}}) &&
+      (saturated_reg == {SATURATED_W{1'b0}});
 
 endmodule

@@ -28,26 +28,39 @@ module bcp_hist_checker #(
     input logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count,
     input logic                            head_valid,
     input logic [               SLOTS-1:0] slot_busy,
-    input logic [         `BCP_ADDR_W-4:0] slot_word    [ SLOTS],
-    input logic [                    15:0] slot_count   [ SLOTS],
+    input logic [                     1:0] slot_state    [ SLOTS],
+    input logic [         `BCP_ADDR_W-4:0] slot_word     [ SLOTS],
+    input logic [                    15:0] slot_count    [ SLOTS],
+    input logic [      $clog2(WRITES)-1:0] slot_source   [ SLOTS],
     input logic [     $clog2(SLOTS+1)-1:0] order_count,
     input logic [              WRITES-1:0] write_busy,
-    input logic [         `BCP_ADDR_W-4:0] write_word   [WRITES],
+    input logic [              WRITES-1:0] write_live,
+    input logic [              WRITES-1:0] write_settling,
+    input logic [         `BCP_ADDR_W-4:0] write_word    [WRITES],
     input logic [        $clog2(WRITES):0] write_tail,
     input logic [        $clog2(WRITES):0] write_head,
     input logic                            write_push,
     input logic                            apply_fire,
     input logic                            apply_error,
-    input logic [                     5:0] apply_total
+    input logic [                     5:0] apply_total,
+    input logic                            forward_fire,
+    input logic [       $clog2(SLOTS)-1:0] forward_slot
 );
 
   localparam int LANES = 4;
   localparam int COUNT_W = 4;
   localparam int TOTAL_W = 32;
+  localparam logic [1:0] SLOT_READ = 2'd1;
+  localparam logic [1:0] SLOT_FORWARD = 2'd2;
 
   logic                    idle_state;
   logic                    duplicate_slot;
+  logic                    duplicate_live;
   logic                    read_in_table;
+  logic                    live_outside_table;
+  logic                    source_overwritten;
+  logic                    source_mismatch;
+  int                      read_slots;
   logic [$clog2(WRITES):0] write_level;
   logic [     TOTAL_W-1:0] slot_held;
   logic [     TOTAL_W-1:0] held;
@@ -68,15 +81,30 @@ module bcp_hist_checker #(
   // structure
   always_comb begin
     duplicate_slot = 1'b0;
+    duplicate_live = 1'b0;
     read_in_table = 1'b0;
+    live_outside_table = 1'b0;
+    source_overwritten = 1'b0;
+    source_mismatch = 1'b0;
     slot_held = '0;
     busy_slots = 0;
+    read_slots = 0;
     busy_writes = 0;
     for (int first = 0; first < SLOTS; first++) begin
-      if (slot_busy[first]) begin
-        busy_slots = busy_slots + 1;
+      if (slot_busy[first]) busy_slots = busy_slots + 1;
+      if (slot_state[first] == SLOT_READ) read_slots = read_slots + 1;
+      if (slot_state[first] == SLOT_READ || slot_state[first] == SLOT_FORWARD) begin
         for (int lane = 0; lane < LANES; lane++)
         slot_held = slot_held + TOTAL_W'(slot_count[first][lane*COUNT_W+:COUNT_W]);
+      end
+      if (slot_state[first] == SLOT_FORWARD) begin
+        if (write_word[slot_source[first]] != slot_word[first]) source_mismatch = 1'b1;
+        if (write_push && slot_source[first] == write_tail[$clog2(
+                WRITES
+            )-1:0] && !(forward_fire && forward_slot == $clog2(
+                SLOTS
+            )'(first)))
+          source_overwritten = 1'b1;
       end
       for (int second = first + 1; second < SLOTS; second++) begin
         if (slot_busy[first] && slot_busy[second] && slot_word[first] == slot_word[second])
@@ -86,7 +114,14 @@ module bcp_hist_checker #(
     for (int entry = 0; entry < WRITES; entry++) begin
       if (write_busy[entry]) begin
         busy_writes = busy_writes + 1;
-        if (write_word[entry] == m_axi_araddr[`BCP_ADDR_W-1:3]) read_in_table = 1'b1;
+        if (!write_settling[entry] && write_word[entry] == m_axi_araddr[`BCP_ADDR_W-1:3])
+          read_in_table = 1'b1;
+      end
+      if (write_live[entry] && !write_busy[entry]) live_outside_table = 1'b1;
+      for (int second = entry + 1; second < WRITES; second++) begin
+        if (write_live[entry] && write_live[second] && !write_settling[entry] &&
+            !write_settling[second] && write_word[entry] == write_word[second])
+          duplicate_live = 1'b1;
       end
     end
     held = TOTAL_W'(fifo_count) + TOTAL_W'(head_valid) + slot_held;
@@ -98,9 +133,28 @@ module bcp_hist_checker #(
   no_read_of_pending_write :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> !read_in_table);
 
-  slots_match_read_queue :
+  read_slots_match_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy_slots <= SLOTS && busy_slots == int'(order_count));
+      read_slots <= busy_slots && read_slots == int'(order_count));
+
+  // forwarding
+  one_live_entry_per_word :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_live);
+
+  live_entries_await_response :
+  assert property (@(posedge clk) disable iff (!rst_n) !live_outside_table);
+
+  forward_source_holds_word :
+  assert property (@(posedge clk) disable iff (!rst_n) !source_mismatch);
+
+  forward_source_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !source_overwritten);
+
+  forward_never_fails :
+  assert property (@(posedge clk) disable iff (!rst_n) forward_fire |-> !apply_error && write_push);
+
+  fifo_within_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) <= FIFO_DEPTH);
 
   read_data_expected :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready |-> order_count != '0);
@@ -208,38 +262,44 @@ bind bcp_hist bcp_hist_checker #(
     .WRITES    (WRITES),
     .FIFO_DEPTH(FIFO_DEPTH)
 ) hist_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .run_state    (run_state),
-    .s_valid      (s_valid),
-    .s_ready      (s_ready),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_araddr (m_axi_araddr),
-    .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_awaddr (m_axi_awaddr),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_wdata  (m_axi_wdata),
-    .m_axi_bvalid (m_axi_bvalid),
-    .m_axi_bready (m_axi_bready),
-    .saturated    (saturated),
-    .idle         (idle),
-    .fifo_count   (fifo_count),
-    .head_valid   (head_valid_reg),
-    .slot_busy    (slot_busy_reg),
-    .slot_word    (slot_word_reg),
-    .slot_count   (slot_count_reg),
-    .order_count  (order_count),
-    .write_busy   (write_busy_reg),
-    .write_word   (write_word_reg),
-    .write_tail   (write_tail_reg),
-    .write_head   (write_head_reg),
-    .write_push   (write_push),
-    .apply_fire   (apply_fire),
-    .apply_error  (apply_error),
-    .apply_total  (apply_total)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .run_state     (run_state),
+    .s_valid       (s_valid),
+    .s_ready       (s_ready),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_araddr  (m_axi_araddr),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_wdata   (m_axi_wdata),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .saturated     (saturated),
+    .idle          (idle),
+    .fifo_count    (fifo_count_reg),
+    .head_valid    (head_valid_reg),
+    .slot_busy     (slot_busy),
+    .slot_state    (slot_state_reg),
+    .slot_word     (slot_word_reg),
+    .slot_count    (slot_count_reg),
+    .slot_source   (slot_source_reg),
+    .order_count   (order_count),
+    .write_busy    (write_busy_reg),
+    .write_live    (write_live_reg),
+    .write_settling(write_settling),
+    .write_word    (write_word),
+    .write_tail    (write_tail_reg),
+    .write_head    (write_head_reg),
+    .write_push    (write_push),
+    .apply_fire    (apply_fire),
+    .apply_error   (apply_error),
+    .apply_total   (apply_total),
+    .forward_fire  (forward_fire),
+    .forward_slot  (forward_slot)
 );
