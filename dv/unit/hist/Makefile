@@ -5,10 +5,12 @@ ROOT := $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build/unit_hist
 TEST ?= random_small
 SEED ?= 1
-TESTS := random_small random_large same_word write_pending saturation read_errors throughput
+TESTS := random_small random_large same_word write_pending saturation read_errors throughput \
+	hot_word forward_at_response
 
-SOURCES := $(addprefix $(ROOT)/rtl/,bcp_fifo.v bcp_hist_lane.v bcp_hist.v) \
-	$(addprefix $(ROOT)/dv/checkers/,bcp_fifo_checker.sv bcp_hist_checker.sv) \
+SOURCES := $(addprefix $(ROOT)/rtl/,bcp_fifo.v bcp_latch_rf.v bcp_hist_lane.v bcp_hist.v) \
+	$(addprefix $(ROOT)/dv/checkers/,bcp_fifo_checker.sv bcp_latch_rf_checker.sv \
+	bcp_hist_checker.sv) \
 	$(ROOT)/dv/unit/hist/tb_hist.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -j 0 --quiet-stats --timescale 1ns/1ps \

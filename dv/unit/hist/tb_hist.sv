@@ -129,7 +129,8 @@ module tb_hist;
   endclass
 
   // Histogram side of the DRAM: in-order single-beat reads with a fixed
-  // latency, and writes that land at a random point before their response.
+  // latency, and writes that land at a random point before their response,
+  // never ahead of an earlier write to the same word.
   class axi_memory;
     hist_vif           vif;
     hist_config        config_;
@@ -138,11 +139,12 @@ module tb_hist;
     bit                errored[longint];
     bit                written[longint];
     int                pending[longint];
-    read_t             reads             [$];
-    longint            address_queue     [$];
-    logic       [63:0] data_queue        [$];
-    longint            data_cycles       [$];
-    write_t            writes            [$];
+    longint            last_commit[longint];
+    read_t             reads                [$];
+    longint            address_queue        [$];
+    logic       [63:0] data_queue           [$];
+    longint            data_cycles          [$];
+    write_t            writes               [$];
     longint            read_count;
     longint            write_count;
     longint            pending_hits;
@@ -235,14 +237,17 @@ module tb_hist;
       while (address_queue.size() > 0 && data_queue.size() > 0) begin
         write_t write;
         longint start;
-        start           = data_cycles.pop_front();
-        start           = start > cycle ? start : cycle;
-        write.word      = address_queue.pop_front();
-        write.data      = data_queue.pop_front();
-        write.commit    = start + $urandom_range(0, config_.commit_spread);
-        write.respond   = write.commit + $urandom_range(0, config_.response_spread);
-        write.committed = 0;
-        write.error     = chance(config_.write_error_percent);
+        start        = data_cycles.pop_front();
+        start        = start > cycle ? start : cycle;
+        write.word   = address_queue.pop_front();
+        write.data   = data_queue.pop_front();
+        write.commit = start + $urandom_range(0, config_.commit_spread);
+        if (last_commit.exists(write.word) && last_commit[write.word] > write.commit)
+          write.commit = last_commit[write.word];
+        last_commit[write.word] = write.commit;
+        write.respond           = write.commit + $urandom_range(0, config_.response_spread);
+        write.committed         = 0;
+        write.error             = chance(config_.write_error_percent);
         writes.push_back(write);
         written[write.word] = 1;
         write_count++;
@@ -594,6 +599,41 @@ module tb_hist;
       .idle         (bus.idle)
   );
 
+  // forwarding events, read from the tracker
+  longint forwards;
+  longint forward_matched_at_response;
+  longint forward_taken_at_response;
+  longint forward_tail_waits;
+
+  always @(posedge clk) begin
+    if (bus.rst_n) begin
+      if (dut.forward_fire) forwards++;
+      if (dut.head_forward && bus.m_axi_bvalid && dut.table_entry == dut.write_head_reg[$clog2(
+              dut.WRITES
+          )-1:0])
+        forward_matched_at_response++;
+      if (dut.forward_fire && bus.m_axi_bvalid &&
+          dut.slot_source_reg[dut.forward_slot] == dut.write_head_reg[$clog2(
+              dut.WRITES
+          )-1:0])
+        forward_taken_at_response++;
+      if (dut.tail_held) forward_tail_waits++;
+    end
+  end
+
+  function automatic void clear_forward_events();
+    forwards = 0;
+    forward_matched_at_response = 0;
+    forward_taken_at_response = 0;
+    forward_tail_waits = 0;
+  endfunction
+
+  function automatic void report_forward_events(string name);
+    $display(
+        "%s: %0d forwards, %0d matched and %0d taken in the cycle of the B response, %0d tail waits",
+        name, forwards, forward_matched_at_response, forward_taken_at_response, forward_tail_waits);
+  endfunction
+
   // tests
   task automatic test_random(string name, int word_count, int increments);
     for (int mode = SUBTRACT; mode <= SEPARATE; mode++) begin
@@ -608,9 +648,11 @@ module tb_hist;
       word_set(words, word_count);
       preload_words(run, words, 10);
       add_random(run, words, increments, 40);
+      clear_forward_events();
       run.run();
       run.check_exact();
       run.report();
+      report_forward_events(run.name);
     end
   endtask
 
@@ -784,6 +826,79 @@ module tb_hist;
     if (rates[3] < 8.0) $fatal(1, "throughput: sustained %.2f M/s at full offer", rates[3]);
   endtask
 
+  // One word incremented back to back with 40-cycle reads and 30% backpressure
+  // on every ready. Each forward must find the youngest write of the word.
+  task automatic test_hot_word();
+    string labels[3] = '{"random lanes", "one lane", "subtract"};
+    for (int step = 0; step < 3; step++) begin
+      hist_config config_;
+      hist_run    run;
+      longint     words    [$];
+      int         lane;
+      bit         negative;
+      config_ = new();
+      config_.delay_mode = step == 2 ? SUBTRACT : SEPARATE;
+      config_.ready_percent = 70;
+      config_.read_latency = 40;
+      run = new(bus, config_, $sformatf("hot_word %s", labels[step]));
+      word_set(words, 1);
+      preload_words(run, words, 0);
+      lane = $urandom_range(0, LANES - 1);
+      negative = 0;
+      for (int i = 0; i < 6000; i++) begin
+        if (step == 0) lane = $urandom_range(0, LANES - 1);
+        if (step == 2 && $urandom_range(0, 99) < 2) negative = !negative;
+        run.add(words[0], lane, negative);
+      end
+      clear_forward_events();
+      run.run();
+      run.check_exact();
+      run.report();
+      report_forward_events(run.name);
+      $display("%s: sustained %.2f M/s over %0d cycles", run.name, run.rate(),
+               run.last_accept - run.first_accept);
+      if (forwards == 0) $fatal(1, "%s: no increment was forwarded", run.name);
+      if (step < 2 && run.rate() < 8.0)
+        $fatal(1, "%s: sustained %.2f M/s, below 8 M/s", run.name, run.rate());
+    end
+  endtask
+
+  // Increments of one word spaced so that, over the sweep, a forward meets
+  // the B response of its entry both when it matches and when it takes the
+  // data. Every ready is high and the memory timing is fixed.
+  task automatic test_forward_at_response();
+    longint matched;
+    longint taken;
+    matched = 0;
+    taken   = 0;
+    for (int gap = 0; gap < 100; gap++) begin
+      hist_config config_;
+      hist_run    run;
+      longint     words   [$];
+      config_ = new();
+      config_.delay_mode = SEPARATE;
+      config_.ready_percent = 100;
+      config_.commit_spread = 0;
+      config_.response_spread = gap % 3;
+      config_.idle_gap_every = 1;
+      config_.idle_gap_cycles = gap;
+      run = new(bus, config_, $sformatf("forward_at_response gap %0d", gap));
+      word_set(words, 1);
+      preload_words(run, words, 0);
+      for (int i = 0; i < 4; i++) run.add(words[0], $urandom_range(0, LANES - 1), 0);
+      clear_forward_events();
+      run.run();
+      run.check_exact();
+      matched += forward_matched_at_response;
+      taken += forward_taken_at_response;
+    end
+    $display(
+        "forward_at_response: %0d forwards matched and %0d took their data in the cycle of the B response",
+        matched, taken);
+    if (matched == 0 || taken == 0)
+      $fatal(1, "forward_at_response: the B response never met a forward");
+  endtask
+
   initial begin
     string name;
     int    seed;
@@ -799,6 +914,8 @@ module tb_hist;
       "saturation": test_saturation();
       "read_errors": test_read_errors();
       "throughput": test_throughput();
+      "hot_word": test_hot_word();
+      "forward_at_response": test_forward_at_response();
       default: $fatal(1, "unknown test %s", name);
     endcase
     $display("TEST %s PASSED", name);
