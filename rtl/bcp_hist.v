@@ -388,14 +388,15 @@ module bcp_hist #(
 
   // Forwarding. The slot whose source row is next at the tail goes first,
   // because only its own push may overwrite that row.
-  reg  [ SLOTS-1:0] slot_holds_tail;
-  reg               tail_held;
-  reg               forward_found;
-  reg  [SLOT_W-1:0] forward_slot;
-  reg  [DATA_W-1:0] forward_data;
-  reg               read_turn_reg;
-  wire              read_open;
-  wire              forward_ready;
+  reg  [  SLOTS-1:0] slot_holds_tail;
+  reg                tail_held;
+  reg                forward_found;
+  reg  [ SLOT_W-1:0] forward_slot;
+  reg  [WRITE_W-1:0] forward_source;
+  reg  [ DATA_W-1:0] forward_data;
+  reg                read_turn_reg;
+  wire               read_open;
+  wire               forward_ready;
 
   always @* begin : forward_search
     integer slot;
@@ -412,7 +413,11 @@ module bcp_hist #(
         forward_slot  = slot[SLOT_W-1:0];
       end
     end
-    forward_data = write_data[slot_source_reg[forward_slot]];
+    forward_source = {WRITE_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (forward_slot == slot[SLOT_W-1:0]) forward_source = slot_source_reg[slot];
+    end
+    forward_data = write_data[forward_source];
   end
 
   // read data and forwards share the apply stage and take turns
@@ -503,7 +508,7 @@ module bcp_hist #(
       write_live_next[write_head_index] = 1'b0;
       write_head_next = write_head_reg + 1'b1;
     end
-    if (forward_fire) write_live_next[slot_source_reg[forward_slot]] = 1'b0;
+    if (forward_fire) write_live_next[forward_source] = 1'b0;
     if (write_push) begin
       write_busy_next[write_tail_index] = 1'b1;
       write_live_next[write_tail_index] = 1'b1;

@@ -28,15 +28,15 @@ module bcp_hist_checker #(
     input logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count,
     input logic                            head_valid,
     input logic [               SLOTS-1:0] slot_busy,
-    input logic [                     1:0] slot_state    [ SLOTS],
-    input logic [         `BCP_ADDR_W-4:0] slot_word     [ SLOTS],
-    input logic [                    15:0] slot_count    [ SLOTS],
-    input logic [      $clog2(WRITES)-1:0] slot_source   [ SLOTS],
+    input logic [                     1:0] slot_state           [ SLOTS],
+    input logic [         `BCP_ADDR_W-4:0] slot_word            [ SLOTS],
+    input logic [                    15:0] slot_count           [ SLOTS],
+    input logic [      $clog2(WRITES)-1:0] slot_source          [ SLOTS],
     input logic [     $clog2(SLOTS+1)-1:0] order_count,
     input logic [              WRITES-1:0] write_busy,
     input logic [              WRITES-1:0] write_live,
     input logic [              WRITES-1:0] write_settling,
-    input logic [         `BCP_ADDR_W-4:0] write_word    [WRITES],
+    input logic [         `BCP_ADDR_W-4:0] write_word           [WRITES],
     input logic [        $clog2(WRITES):0] write_tail,
     input logic [        $clog2(WRITES):0] write_head,
     input logic                            write_push,
@@ -44,7 +44,21 @@ module bcp_hist_checker #(
     input logic                            apply_error,
     input logic [                     5:0] apply_total,
     input logic                            forward_fire,
-    input logic [       $clog2(SLOTS)-1:0] forward_slot
+    input logic [       $clog2(SLOTS)-1:0] forward_slot,
+    input logic                            read_fire,
+    input logic [         `BCP_ADDR_W-4:0] apply_word,
+    input logic                            fifo_push,
+    input logic                            fifo_settle,
+    input logic [  $clog2(FIFO_DEPTH)-1:0] fifo_write_pointer,
+    input logic [  $clog2(FIFO_DEPTH)-1:0] fifo_read_pointer,
+    input logic [       $clog2(SLOTS)-1:0] order_storage        [ SLOTS],
+    input logic [       $clog2(SLOTS)-1:0] order_read_pointer,
+    input logic                            ar_valid,
+    input logic [       $clog2(SLOTS)-1:0] order_write_pointer,
+    input logic [        $clog2(WRITES):0] write_address_pointer,
+    input logic [        $clog2(WRITES):0] write_data_pointer,
+    input logic                            write_settle,
+    input logic [       $clog2(SLOTS)-1:0] apply_slot
 );
 
   localparam int LANES = 4;
@@ -52,6 +66,8 @@ module bcp_hist_checker #(
   localparam int TOTAL_W = 32;
   localparam logic [1:0] SLOT_READ = 2'd1;
   localparam logic [1:0] SLOT_FORWARD = 2'd2;
+  localparam logic [1:0] SLOT_SETTLE = 2'd3;
+  localparam int WRITE_W = $clog2(WRITES);
 
   logic                    idle_state;
   logic                    duplicate_slot;
@@ -62,6 +78,8 @@ module bcp_hist_checker #(
   logic                    source_mismatch;
   int                      read_slots;
   logic [$clog2(WRITES):0] write_level;
+  logic [$clog2(WRITES):0] address_level;
+  logic [$clog2(WRITES):0] data_level;
   logic [     TOTAL_W-1:0] slot_held;
   logic [     TOTAL_W-1:0] held;
   int                      busy_slots;
@@ -71,12 +89,23 @@ module bcp_hist_checker #(
   logic [     TOTAL_W-1:0] address_sent_reg;
   logic [     TOTAL_W-1:0] data_sent_reg;
   logic [     TOTAL_W-1:0] responses_reg;
+  logic [     TOTAL_W-1:0] reads_issued_reg;
+  logic [     TOTAL_W-1:0] reads_returned_reg;
+  logic                    queue_not_reading;
+  logic                    queue_duplicate;
+  logic                    read_apply_pending;
+  logic                    busy_outside_pointers;
+  logic                    superseded_alone;
+  logic                    forward_source_stale;
+  logic                    read_slot_pending;
   logic                    last_apply_reg;
   logic                    last_error_reg;
   logic [             5:0] last_total_reg;
 
-  assign idle_state  = (run_state == `BCP_STATE_IDLE);
+  assign idle_state = (run_state == `BCP_STATE_IDLE);
   assign write_level = write_tail - write_head;
+  assign address_level = write_address_pointer - write_head;
+  assign data_level = write_data_pointer - write_head;
 
   // structure
   always_comb begin
@@ -125,6 +154,68 @@ module bcp_hist_checker #(
       end
     end
     held = TOTAL_W'(fifo_count) + TOTAL_W'(head_valid) + slot_held;
+
+    // queued read slots, oldest first
+    queue_not_reading = 1'b0;
+    queue_duplicate = 1'b0;
+    for (int first = 0; first < SLOTS; first++) begin
+      if (first < int'(order_count)) begin
+        if (slot_state[order_storage[$clog2(SLOTS)'(int'(order_read_pointer)+first)]] != SLOT_READ)
+          queue_not_reading = 1'b1;
+        for (int second = first + 1; second < SLOTS; second++) begin
+          if (second < int'(order_count) && order_storage[$clog2(
+                  SLOTS
+              )'(int'(order_read_pointer)+first)] == order_storage[$clog2(
+                  SLOTS
+              )'(int'(order_read_pointer)+second)])
+            queue_duplicate = 1'b1;
+        end
+      end
+    end
+
+    // age order of the table from its head, and the words of its rows
+    busy_outside_pointers = 1'b0;
+    superseded_alone = 1'b0;
+    for (int entry = 0; entry < WRITES; entry++) begin
+      int age;
+      age = (entry - int'(write_head[WRITE_W-1:0]) + WRITES) % WRITES;
+      if (write_busy[entry] != (age < int'(write_level))) busy_outside_pointers = 1'b1;
+      if (write_busy[entry] && !write_live[entry] && !write_settling[entry]) begin
+        logic followed;
+        followed = 1'b0;
+        for (int later = 0; later < WRITES; later++) begin
+          int later_age;
+          later_age = (later - int'(write_head[WRITE_W-1:0]) + WRITES) % WRITES;
+          if (write_live[later] && later_age > age &&
+              (write_settling[later] || write_word[later] == write_word[entry]))
+            followed = 1'b1;
+        end
+        if (!followed) superseded_alone = 1'b1;
+      end
+    end
+
+    forward_source_stale = 1'b0;
+    read_slot_pending = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int entry = 0; entry < WRITES; entry++) begin
+        if (slot_state[slot] == SLOT_FORWARD) begin
+          if (entry == int'(slot_source[slot]) && write_busy[entry] && !write_live[entry])
+            forward_source_stale = 1'b1;
+          if (entry != int'(slot_source[slot]) && write_live[entry] && !write_settling[entry] &&
+              write_word[entry] == slot_word[slot])
+            forward_source_stale = 1'b1;
+        end
+        if (slot_state[slot] == SLOT_READ && write_busy[entry] && !write_settling[entry] &&
+            write_word[entry] == slot_word[slot])
+          read_slot_pending = 1'b1;
+      end
+    end
+
+    read_apply_pending = 1'b0;
+    for (int entry = 0; entry < WRITES; entry++) begin
+      if (read_fire && write_busy[entry] && !write_settling[entry] && write_word[entry] == apply_word)
+        read_apply_pending = 1'b1;
+    end
   end
 
   unique_slot_words :
@@ -136,6 +227,87 @@ module bcp_hist_checker #(
   read_slots_match_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_slots <= busy_slots && read_slots == int'(order_count));
+
+  queued_slots_reading :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_not_reading && !queue_duplicate);
+
+  // a read slot has its read waiting in AR or issued and not yet returned
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_issued_reg   <= '0;
+      reads_returned_reg <= '0;
+    end else begin
+      reads_issued_reg   <= reads_issued_reg + TOTAL_W'(m_axi_arvalid && m_axi_arready);
+      reads_returned_reg <= reads_returned_reg + TOTAL_W'(m_axi_rvalid && m_axi_rready);
+    end
+  end
+
+  read_queue_matches_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reads_issued_reg - reads_returned_reg <= TOTAL_W'(SLOTS) &&
+      TOTAL_W'(order_count) == reads_issued_reg - reads_returned_reg + TOTAL_W'(ar_valid));
+
+  order_pointers_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) order_write_pointer == $clog2(
+      SLOTS
+  )'(int'(order_read_pointer) + int'(order_count)));
+
+  // write table pointers and the bus
+  write_busy_from_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy_outside_pointers);
+
+  write_pointers_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      address_level <= write_level && data_level <= write_level);
+
+  write_channels_match_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      TOTAL_W'(address_level) == address_sent_reg - responses_reg &&
+      TOTAL_W'(data_level) == data_sent_reg - responses_reg);
+
+  // the row pushed last is held by its settling slot
+  write_settles_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_push |=> write_settle && slot_state[$past(
+      apply_slot
+  )] == SLOT_SETTLE && slot_word[$past(
+      apply_slot
+  )] == $past(
+      apply_word
+  ));
+
+  write_settle_follows_push :
+  assert property (@(posedge clk) disable iff (!rst_n) write_settle == $past(write_push));
+
+  superseded_write_followed :
+  assert property (@(posedge clk) disable iff (!rst_n) !superseded_alone);
+
+  forward_source_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !forward_source_stale);
+
+  read_slot_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_slot_pending);
+
+  read_apply_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_apply_pending);
+
+  // the increment fifo and its register file
+  fifo_pointers_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_write_pointer == $clog2(
+      FIFO_DEPTH
+  )'(int'(fifo_read_pointer) + int'(fifo_count)));
+
+  fifo_settle_follows_push :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_settle == $past(fifo_push));
+
+  fifo_push_advances :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_push && !idle_state |=> fifo_write_pointer == $past(
+      fifo_write_pointer
+  ) + 1'b1);
+
+  fifo_settling_row_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push && !idle_state |=> fifo_count != '0);
 
   // forwarding
   one_live_entry_per_word :
@@ -262,44 +434,58 @@ bind bcp_hist bcp_hist_checker #(
     .WRITES    (WRITES),
     .FIFO_DEPTH(FIFO_DEPTH)
 ) hist_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .run_state     (run_state),
-    .s_valid       (s_valid),
-    .s_ready       (s_ready),
-    .m_axi_arvalid (m_axi_arvalid),
-    .m_axi_arready (m_axi_arready),
-    .m_axi_araddr  (m_axi_araddr),
-    .m_axi_rvalid  (m_axi_rvalid),
-    .m_axi_rready  (m_axi_rready),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_awaddr  (m_axi_awaddr),
-    .m_axi_wvalid  (m_axi_wvalid),
-    .m_axi_wready  (m_axi_wready),
-    .m_axi_wdata   (m_axi_wdata),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .saturated     (saturated),
-    .idle          (idle),
-    .fifo_count    (fifo_count_reg),
-    .head_valid    (head_valid_reg),
-    .slot_busy     (slot_busy),
-    .slot_state    (slot_state_reg),
-    .slot_word     (slot_word_reg),
-    .slot_count    (slot_count_reg),
-    .slot_source   (slot_source_reg),
-    .order_count   (order_count),
-    .write_busy    (write_busy_reg),
-    .write_live    (write_live_reg),
-    .write_settling(write_settling),
-    .write_word    (write_word),
-    .write_tail    (write_tail_reg),
-    .write_head    (write_head_reg),
-    .write_push    (write_push),
-    .apply_fire    (apply_fire),
-    .apply_error   (apply_error),
-    .apply_total   (apply_total),
-    .forward_fire  (forward_fire),
-    .forward_slot  (forward_slot)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .run_state            (run_state),
+    .s_valid              (s_valid),
+    .s_ready              (s_ready),
+    .m_axi_arvalid        (m_axi_arvalid),
+    .m_axi_arready        (m_axi_arready),
+    .m_axi_araddr         (m_axi_araddr),
+    .m_axi_rvalid         (m_axi_rvalid),
+    .m_axi_rready         (m_axi_rready),
+    .m_axi_awvalid        (m_axi_awvalid),
+    .m_axi_awready        (m_axi_awready),
+    .m_axi_awaddr         (m_axi_awaddr),
+    .m_axi_wvalid         (m_axi_wvalid),
+    .m_axi_wready         (m_axi_wready),
+    .m_axi_wdata          (m_axi_wdata),
+    .m_axi_bvalid         (m_axi_bvalid),
+    .m_axi_bready         (m_axi_bready),
+    .saturated            (saturated),
+    .idle                 (idle),
+    .fifo_count           (fifo_count_reg),
+    .head_valid           (head_valid_reg),
+    .slot_busy            (slot_busy),
+    .slot_state           (slot_state_reg),
+    .slot_word            (slot_word_reg),
+    .slot_count           (slot_count_reg),
+    .slot_source          (slot_source_reg),
+    .order_count          (order_count),
+    .write_busy           (write_busy_reg),
+    .write_live           (write_live_reg),
+    .write_settling       (write_settling),
+    .write_word           (write_word),
+    .write_tail           (write_tail_reg),
+    .write_head           (write_head_reg),
+    .write_push           (write_push),
+    .apply_fire           (apply_fire),
+    .apply_error          (apply_error),
+    .apply_total          (apply_total),
+    .forward_fire         (forward_fire),
+    .forward_slot         (forward_slot),
+    .read_fire            (read_fire),
+    .apply_word           (apply_word),
+    .fifo_push            (fifo_push),
+    .fifo_settle          (fifo_settle_reg),
+    .fifo_write_pointer   (fifo_write_pointer_reg),
+    .fifo_read_pointer    (fifo_read_pointer_reg),
+    .order_storage        (order.storage_reg),
+    .order_read_pointer   (order.read_pointer_reg),
+    .ar_valid             (ar_valid_reg),
+    .order_write_pointer  (order.write_pointer_reg),
+    .write_address_pointer(write_address_pointer_reg),
+    .write_data_pointer   (write_data_pointer_reg),
+    .write_settle         (write_settle_reg),
+    .apply_slot           (apply_slot)
 );

@@ -612,8 +612,7 @@ module tb_hist;
               dut.WRITES
           )-1:0])
         forward_matched_at_response++;
-      if (dut.forward_fire && bus.m_axi_bvalid &&
-          dut.slot_source_reg[dut.forward_slot] == dut.write_head_reg[$clog2(
+      if (dut.forward_fire && bus.m_axi_bvalid && dut.forward_source == dut.write_head_reg[$clog2(
               dut.WRITES
           )-1:0])
         forward_taken_at_response++;
