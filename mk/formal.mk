@@ -11,8 +11,9 @@ formal:
 	@grep -q "^PASS" $(FORMAL_DIR)/merge4_prove/status || { echo "formal: merge4 prove did not pass"; exit 1; }
 	@grep -q "^PASS" $(FORMAL_DIR)/merge4_cover/status || { echo "formal: merge4 cover did not pass"; exit 1; }
 	@echo "formal: merge4 ordering, nothing lost or duplicated, proved by k-induction at depth 4"
-	@$(SBY) --prefix hist ../../formal/hist/hist.sby bmc lane > hist.log 2>&1 \
+	@$(SBY) --prefix hist ../../formal/hist/hist.sby prove cover lane > hist.log 2>&1 \
 	  || { tail -20 $(FORMAL_DIR)/hist.log; exit 1; }
 	@grep -q "^PASS" $(FORMAL_DIR)/hist_lane/status || { echo "formal: hist lane did not pass"; exit 1; }
-	@grep -q "^PASS" $(FORMAL_DIR)/hist_bmc/status || { echo "formal: hist bmc did not pass"; exit 1; }
-	@echo "formal: 2-slot tracker, exactly-once increments bounded at depth 16, bin arithmetic proved"
+	@grep -q "^PASS" $(FORMAL_DIR)/hist_prove/status || { echo "formal: hist prove did not pass"; exit 1; }
+	@grep -q "^PASS" $(FORMAL_DIR)/hist_cover/status || { echo "formal: hist cover did not pass"; exit 1; }
+	@echo "formal: 2-slot tracker, exactly-once increments and write-table forwarding proved by k-induction at depth 4, bin arithmetic proved"
