@@ -21,5 +21,9 @@ rtl/bcp_hist.v
 rtl/bcp_list.v
 rtl/bcp_skid.v
 rtl/bcp_axi.v
+rtl/bcp_regs_apb.v
+rtl/bcp_regs_table.v
+rtl/bcp_regs_count.v
+rtl/bcp_regs_run.v
 rtl/bcp_regs.v
 rtl/bcp_top.v

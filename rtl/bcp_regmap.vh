@@ -50,6 +50,10 @@
 `define BCP_REG_LIST_LOST 12'h138
 `define BCP_REG_BUS_ERRORS 12'h13C
 
+// counters, 32 bits each from SINGLES_IN to BUS_ERRORS
+`define BCP_COUNTERS 16
+`define BCP_COUNTER_W 32
+
 // fields
 `define BCP_RUN_RUN 0
 `define BCP_CONFIG_LIST_EN 0

@@ -6,25 +6,27 @@ module bcp_regs_checker #(
     parameter int COUNTER_W = 32,
     parameter int MAX_WAITS = 4
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          s_apb_psel,
-    input logic                          s_apb_penable,
-    input logic [   `BCP_APB_ADDR_W-1:0] s_apb_paddr,
-    input logic                          s_apb_pready,
-    input logic                          s_apb_pslverr,
-    input logic                          cal_request,
-    input logic                          cal_done,
-    input logic                          lut_request,
-    input logic                          lut_done,
-    input logic [  `BCP_RUN_STATE_W-1:0] state,
-    input logic                          idle,
-    input logic                          running,
-    input logic                          draining,
-    input logic                          run_start,
-    input logic                          done,
-    input logic                          done_irq,
-    input logic [COUNTERS*COUNTER_W-1:0] counters
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     s_apb_psel,
+    input logic                                     s_apb_penable,
+    input logic [              `BCP_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic                                     s_apb_pready,
+    input logic                                     s_apb_pslverr,
+    input logic                                     cal_request,
+    input logic                                     cal_done,
+    input logic                                     lut_request,
+    input logic                                     lut_done,
+    input logic [             `BCP_RUN_STATE_W-1:0] state,
+    input logic [`BCP_NUM_MOD*`BCP_RUN_STATE_W-1:0] lane_state,
+    input logic [           7*`BCP_RUN_STATE_W-1:0] unit_state,
+    input logic                                     idle,
+    input logic                                     running,
+    input logic                                     draining,
+    input logic                                     run_start,
+    input logic                                     done,
+    input logic                                     done_irq,
+    input logic [           COUNTERS*COUNTER_W-1:0] counters
 );
 
   localparam logic [`BCP_RUN_STATE_W-1:0] IDLE = `BCP_STATE_IDLE;
@@ -59,6 +61,13 @@ module bcp_regs_checker #(
   state_flags_match :
   assert property (@(posedge clk) disable iff (!rst_n)
       idle == (state == IDLE) && running == (state == RUNNING) && draining == (state == DRAINING));
+
+  // every lane and unit copy holds the state of this cycle
+  lane_copies_match :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_state == {`BCP_NUM_MOD{state}});
+
+  unit_copies_match :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_state == {7{state}});
 
   run_start_from_idle :
   assert property (@(posedge clk) disable iff (!rst_n) run_start |-> state == IDLE);
@@ -151,12 +160,14 @@ bind bcp_regs bcp_regs_checker regs_checker (
     .cal_done     (cal_done),
     .lut_request  (lut_request),
     .lut_done     (lut_done),
-    .state        (state_reg),
-    .idle         (idle_reg),
-    .running      (running_reg),
-    .draining     (draining_reg),
+    .state        (run_state),
+    .lane_state   (lane_run_state),
+    .unit_state   (unit_run_state),
+    .idle         (idle),
+    .running      (running),
+    .draining     (draining),
     .run_start    (run_start),
-    .done         (done_reg),
-    .done_irq     (irq_status_reg[`BCP_IRQ_DONE]),
-    .counters     (counter_reg)
+    .done         (done),
+    .done_irq     (irq_status[`BCP_IRQ_DONE]),
+    .counters     (counters)
 );
