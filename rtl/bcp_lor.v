@@ -32,6 +32,7 @@ module bcp_lor (
   localparam GXTAL_W = `BCP_GXTAL_W;
   localparam DT_W = `BCP_DT_W;
   localparam RING_W = 4;
+  localparam RINGS = 16;
   localparam COLUMN_W = 4;
   localparam INDEX_W = 9;
   localparam SUM_W = 10;
@@ -51,182 +52,198 @@ module bcp_lor (
   localparam STRIDE_W = 11;
   localparam PRODUCT_W = ROW_W + STRIDE_W;
   localparam TERM_W = 11;
-  localparam SPAN_W = 17;
   localparam EDGE_W = 18;
   localparam EDGES = 15;
+  localparam EDGE_ADDR_W = 4;
   localparam LUT_ADDR_W = 8;
   localparam LUT_DATA_W = 9;
   localparam LUT_DEPTH = 256;
   localparam FIFO_DEPTH = 8;
   localparam OCCUPANCY_W = 4;
-  localparam STEP_W = 5;
-  localparam INCREMENT_W = ADDR_W + LANE_W + 1;
+  localparam STEP_W = 6;
+  localparam WORD_OFFSET_W = 3;
+  localparam WORD_ADDR_W = ADDR_W - WORD_OFFSET_W;
+  localparam INCREMENT_W = WORD_ADDR_W + LANE_W + 1;
 
   localparam [SUM_W-1:0] CRYSTALS = 10'd384;
   localparam [SUM_W:0] HALF_TURN = 11'd768;
   localparam [POSITION_W-1:0] QUARTER_TURN = 11'd192;
 
-  // build steps of the edge ladder
-  localparam [STEP_W-1:0] STEP_PARTIAL = 5'd0;
-  localparam [STEP_W-1:0] STEP_SPAN = 5'd1;
-  localparam [STEP_W-1:0] STEP_LOWER = 5'd2;
-  localparam [STEP_W-1:0] STEP_FIRST_EDGE = 5'd3;
+  // Build steps of the edge ladder. The span TOF_BINS x TOF_BIN_W is summed
+  // in steps 0 to 15, the lower edge follows, then one edge a step. The last
+  // edge settles for a cycle in the register file before the ladder is used.
+  localparam [STEP_W-1:0] STEP_LOWER = 6'd16;
+  localparam [STEP_W-1:0] STEP_FIRST_EDGE = STEP_LOWER + 6'd1;
+  localparam [STEP_W-1:0] STEP_LAST_EDGE = STEP_LOWER + EDGES;
+  localparam [STEP_W-1:0] STEP_READY = STEP_LAST_EDGE + 6'd2;
   localparam [BIN_W-1:0] LAST_BIN = EDGES;
-  localparam [STEP_W-1:0] STEP_READY = STEP_FIRST_EDGE + {1'b0, LAST_BIN};
 
   localparam [OCCUPANCY_W-1:0] OCCUPANCY_LIMIT = FIFO_DEPTH;
 
-  integer                         i;
-  integer                         j;
-  integer                         n;
+  integer                                n;
 
   // derived configuration
-  reg         [   POSITION_W-1:0] radial_offset_reg;
-  reg         [      WORDS_W-1:0] tof_words_reg;
-  reg         [     STRIDE_W-1:0] stride_reg;
-  reg         [     STRIDE_W-1:0] stride_next;
+  reg         [          POSITION_W-1:0] radial_offset_reg;
+  reg         [             WORDS_W-1:0] tof_words_reg;
+  reg         [            STRIDE_W-1:0] stride_reg;
+  reg         [            STRIDE_W-1:0] stride_next;
 
   // edge ladder
-  reg         [       STEP_W-1:0] step_reg;
-  reg         [       STEP_W-1:0] step_next;
-  reg         [       SPAN_W-1:0] span_low_reg;
-  reg         [       SPAN_W-1:0] span_high_reg;
-  reg         [       SPAN_W-1:0] span_reg;
-  reg signed  [       EDGE_W-1:0] edge_lower_reg;
-  reg signed  [       EDGE_W-1:0] edge_upper_reg;
-  reg signed  [       EDGE_W-1:0] ladder_reg;
-  reg signed  [       EDGE_W-1:0] edge_reg            [1:EDGES];
-  reg         [       SPAN_W-1:0] partial_low;
-  reg         [       SPAN_W-1:0] partial_high;
-  wire signed [       EDGE_W-1:0] ladder_next;
-  wire signed [       EDGE_W-1:0] bin_width_edge;
-  wire                            ladder_ready;
+  reg         [              STEP_W-1:0] step_reg;
+  reg         [              STEP_W-1:0] step_next;
+  reg signed  [              EDGE_W-1:0] ladder_reg;
+  reg signed  [              EDGE_W-1:0] edge_lower_reg;
+  reg signed  [              EDGE_W-1:0] edge_upper_reg;
+  wire                                   summing;
+  wire                                   span_term;
+  wire signed [              EDGE_W-1:0] bin_width_edge;
+  wire signed [              EDGE_W-1:0] ladder_next;
+  wire signed [              EDGE_W-1:0] half_span;
+  wire                                   edge_write;
+  wire        [         EDGE_ADDR_W-1:0] edge_row;
+  wire        [        EDGES*EDGE_W-1:0] edge_rows;
+  wire signed [              EDGE_W-1:0] edge_value          [1:EDGES];
+  wire                                   ladder_ready;
 
   // stage 1: crystal sum
-  reg                             valid1_reg;
-  reg         [        SUM_W-1:0] sum1_reg;
-  reg         [      INDEX_W-1:0] index_a1_reg;
-  reg         [       RING_W-1:0] ring_a1_reg;
-  reg         [       RING_W-1:0] ring_b1_reg;
-  reg         [         DT_W-1:0] dt1_reg;
-  reg                             delayed1_reg;
+  reg                                    valid1_reg;
+  reg         [               SUM_W-1:0] sum1_reg;
+  reg         [             INDEX_W-1:0] index_a1_reg;
+  reg         [              RING_W-1:0] ring_a1_reg;
+  reg         [              RING_W-1:0] ring_b1_reg;
+  reg         [                DT_W-1:0] dt1_reg;
+  reg                                    delayed1_reg;
 
-  // stage 2: view and u_a
-  reg                             valid2_reg;
-  reg         [        SUM_W-1:0] ua2_reg;
-  reg                             a_first2_reg;
-  reg         [       VIEW_W-1:0] view2_reg;
-  reg         [   LUT_ADDR_W-1:0] ring_pair2_reg;
-  reg         [         DT_W-1:0] dt2_reg;
-  reg                             delayed2_reg;
+  // stage 2: view, u_a and table select
+  reg                                    valid2_reg;
+  reg         [               SUM_W-1:0] ua2_reg;
+  reg                                    a_first2_reg;
+  reg         [              VIEW_W-1:0] view2_reg;
+  reg         [                DT_W-1:0] dt2_reg;
+  reg                                    delayed2_reg;
+  reg         [               RINGS-1:0] first_select_reg;
+  reg         [               RINGS-1:0] second_select_reg;
 
-  // stage 3: radial position and ToF coordinate
-  reg                             valid3_reg;
-  reg signed  [   POSITION_W-1:0] radial3_reg;
-  reg signed  [DT_SINOGRAM_W-1:0] dt3_reg;
-  reg         [       VIEW_W-1:0] view3_reg;
-  reg                             delayed3_reg;
+  // stage 3: radial position, ToF coordinate, table entry
+  reg                                    valid3_reg;
+  reg signed  [          POSITION_W-1:0] radial3_reg;
+  reg signed  [       DT_SINOGRAM_W-1:0] dt3_reg;
+  reg         [              VIEW_W-1:0] view3_reg;
+  reg                                    delayed3_reg;
+  reg         [          LUT_DATA_W-1:0] entry3_reg;
 
-  // stage 4: range checks and ToF bin
-  reg                             valid4_reg;
-  reg                             radial_ok4_reg;
-  reg                             tof_ok4_reg;
-  reg         [        BIN_W-1:0] bin4_reg;
-  reg         [       TERM_W-1:0] term4_reg;
-  reg         [       VIEW_W-1:0] view4_reg;
-  reg                             delayed4_reg;
+  // stage 4: range checks, ToF bin, plane
+  reg                                    valid4_reg;
+  reg                                    radial_ok4_reg;
+  reg                                    tof_ok4_reg;
+  reg                                    plane_ok4_reg;
+  reg         [               BIN_W-1:0] bin4_reg;
+  reg         [              TERM_W-1:0] term4_reg;
+  reg         [              VIEW_W-1:0] view4_reg;
+  reg         [         SET_PLANE_W-1:0] set_plane4_reg;
+  reg                                    delayed4_reg;
 
-  // stage 5: plane, multiplier input
-  reg                             valid5_reg;
-  reg                             keep5_reg;
-  reg         [        ROW_W-1:0] row5_reg;
-  reg         [       ADDR_W-1:0] base5_reg;
-  reg         [       LANE_W-1:0] lane5_reg;
-  reg                             negative5_reg;
+  // stage 5: multiplier input
+  reg                                    valid5_reg;
+  reg                                    keep5_reg;
+  reg         [               ROW_W-1:0] row5_reg;
+  reg         [              TERM_W-1:0] offset5_reg;
+  reg         [              LANE_W-1:0] lane5_reg;
+  reg                                    negative5_reg;
 
   // stage 6: multiplier output
-  reg                             valid6_reg;
-  reg                             keep6_reg;
-  reg         [    PRODUCT_W-1:0] product6_reg;
-  reg         [       ADDR_W-1:0] base6_reg;
-  reg         [       LANE_W-1:0] lane6_reg;
-  reg                             negative6_reg;
+  reg                                    valid6_reg;
+  reg                                    keep6_reg;
+  reg         [           PRODUCT_W-1:0] product6_reg;
+  reg         [              LANE_W-1:0] lane6_reg;
+  reg                                    negative6_reg;
 
-  reg                             out_of_range_reg;
-  reg         [  OCCUPANCY_W-1:0] occupancy_reg;
-  reg         [  OCCUPANCY_W-1:0] occupancy_next;
+  reg                                    out_of_range_reg;
+  reg         [         OCCUPANCY_W-1:0] occupancy_reg;
+  reg         [         OCCUPANCY_W-1:0] occupancy_next;
 
   // table port
-  reg                             table_busy_reg;
-  reg                             table_busy_next;
-  reg                             table_read_reg;
-  reg                             lut_done_reg;
+  reg                                    table_busy_reg;
+  reg                                    table_busy_next;
+  reg                                    table_read_reg;
+  reg                                    lut_done_reg;
 
   // stage 1 logic
-  wire                            accept;
-  wire        [      GXTAL_W-1:0] crystal_a;
-  wire        [      GXTAL_W-1:0] crystal_b;
-  wire        [      INDEX_W-1:0] index_a;
-  wire        [      INDEX_W-1:0] index_b;
-  wire        [        SUM_W-1:0] sum;
+  wire                                   accept;
+  wire        [             GXTAL_W-1:0] crystal_a;
+  wire        [             GXTAL_W-1:0] crystal_b;
+  wire        [             INDEX_W-1:0] index_a;
+  wire        [             INDEX_W-1:0] index_b;
+  wire        [               SUM_W-1:0] sum;
 
   // stage 2 logic
-  wire                            wrap;
-  wire        [      INDEX_W-1:0] folded;
-  wire signed [          SUM_W:0] difference;
-  wire        [        SUM_W-1:0] ua;
-  wire                            a_first;
-  wire        [   LUT_ADDR_W-1:0] ring_pair;
+  wire                                   wrap;
+  wire        [             INDEX_W-1:0] folded;
+  wire signed [                 SUM_W:0] difference;
+  wire        [               SUM_W-1:0] ua;
+  wire                                   a_first;
+  wire        [               RINGS-1:0] ring_a_select;
+  wire        [               RINGS-1:0] ring_b_select;
+  reg         [               RINGS-1:0] first_select_next;
+  reg         [               RINGS-1:0] second_select_next;
 
   // stage 3 logic
-  wire        [        SUM_W-1:0] distance;
-  wire signed [   POSITION_W-1:0] radial;
-  wire signed [DT_SINOGRAM_W-1:0] dt_extended;
-  wire signed [DT_SINOGRAM_W-1:0] dt_sinogram;
+  wire        [               SUM_W-1:0] distance;
+  wire signed [          POSITION_W-1:0] radial;
+  wire signed [       DT_SINOGRAM_W-1:0] dt_extended;
+  wire signed [       DT_SINOGRAM_W-1:0] dt_sinogram;
+  wire        [             PLANE_W-1:0] plane;
+  wire                                   plane_ok;
+  wire                                   set_one;
+  wire        [         SET_PLANE_W-1:0] set_plane;
 
   // stage 4 logic
-  wire signed [       EDGE_W-1:0] dt_wide;
-  reg         [          EDGES:1] at_or_above;
-  reg         [        BIN_W-1:0] bin;
-  wire                            radial_ok;
-  wire                            tof_ok;
-  wire        [     RADIAL_W-1:0] radial_index;
-  reg         [       TERM_W-1:0] term;
+  wire signed [              EDGE_W-1:0] dt_wide;
+  reg         [                 EDGES:1] at_or_above;
+  reg         [               BIN_W-1:0] bin;
+  wire                                   radial_ok;
+  wire                                   tof_ok;
+  wire        [            RADIAL_W-1:0] radial_index;
+  reg         [              TERM_W-1:0] term;
 
   // stage 5 logic
-  wire        [   LUT_DATA_W-1:0] lut_entry;
-  wire        [      PLANE_W-1:0] plane;
-  wire                            plane_ok;
-  wire                            set_one;
-  wire        [  SET_PLANE_W-1:0] set_plane;
-  wire        [        ROW_W-1:0] row;
-  wire        [       TERM_W-1:0] word_offset;
-  wire        [       ADDR_W-1:0] base;
+  wire        [               ROW_W-1:0] row;
+  wire        [              TERM_W-1:0] word_offset;
 
   // stage 6 and output
-  wire        [    PRODUCT_W-1:0] product;
-  wire        [       ADDR_W-1:0] address;
-  wire                            push;
-  wire                            drop;
-  wire                            pull;
+  wire        [           PRODUCT_W-1:0] product;
+  wire        [         WORD_ADDR_W-1:0] word_address;
+  wire        [         WORD_ADDR_W-1:0] m_word_address;
+  // HIST_BASE is a multiple of 8
+  (* maybe_unused *)
+  wire        [       WORD_OFFSET_W-1:0] unused_base_bits;
+  wire                                   push;
+  wire                                   drop;
+  wire                                   pull;
   // the occupancy count keeps room in the queue for every token in flight
   (* maybe_unused *)
-  wire                            unused_fifo_ready;
+  wire                                   unused_fifo_ready;
   (* maybe_unused *)
-  wire        [  OCCUPANCY_W-1:0] unused_fifo_count;
+  wire        [         OCCUPANCY_W-1:0] unused_fifo_count;
   // the energies and the word type bit are not needed
   (* maybe_unused *)
-  wire        [             24:0] unused_token_fields;
+  wire        [                    24:0] unused_token_fields;
+  // both tables are read through their rows
+  (* maybe_unused *)
+  wire        [              EDGE_W-1:0] unused_edge_data;
+  (* maybe_unused *)
+  wire        [          LUT_DATA_W-1:0] unused_lut_data;
 
-  // plane table port
-  wire                            pipe_read;
-  wire                            table_issue;
-  wire                            ram_enable;
-  wire                            ram_write;
-  wire        [   LUT_ADDR_W-1:0] ram_addr;
-  wire        [   LUT_DATA_W-1:0] ram_rdata;
+  // plane table
+  wire                                   table_issue;
+  wire                                   table_write;
+  wire                                   table_read;
+  wire        [LUT_DEPTH*LUT_DATA_W-1:0] lut_rows;
+  reg         [          LUT_DATA_W-1:0] entry;
+  integer                                first;
+  integer                                second;
 
-  wire                            idle_state;
+  wire                                   idle_state;
 
   assign idle_state = (run_state == `BCP_STATE_IDLE);
   assign unused_token_fields = {
@@ -250,20 +267,14 @@ module bcp_lor (
   end
 
   // edge ladder
-  always @* begin
-    partial_low  = {SPAN_W{1'b0}};
-    partial_high = {SPAN_W{1'b0}};
-    for (i = 0; i < 3; i = i + 1) begin
-      if (tof_bins[i]) partial_low = partial_low + ({5'b00000, tof_bin_w} << i);
-    end
-    for (i = 3; i < TOF_BINS_W; i = i + 1) begin
-      if (tof_bins[i]) partial_high = partial_high + ({5'b00000, tof_bin_w} << i);
-    end
-  end
-
+  assign summing = (step_reg < STEP_LOWER);
+  assign span_term = ({1'b0, step_reg[BIN_W-1:0]} < tof_bins);
   assign bin_width_edge = $signed({{(EDGE_W - BIN_WIDTH_W) {1'b0}}, tof_bin_w});
-  assign ladder_next    = ladder_reg + bin_width_edge;
-  assign ladder_ready   = (step_reg == STEP_READY) && !idle_state;
+  assign ladder_next = ladder_reg + ((summing && !span_term) ? {EDGE_W{1'b0}} : bin_width_edge);
+  assign half_span = $signed({1'b0, ladder_reg[EDGE_W-1:1]});
+  assign ladder_ready = (step_reg == STEP_READY) && !idle_state;
+  assign edge_write = !idle_state && (step_reg >= STEP_FIRST_EDGE) && (step_reg <= STEP_LAST_EDGE);
+  assign edge_row = step_reg[EDGE_ADDR_W-1:0] - STEP_FIRST_EDGE[EDGE_ADDR_W-1:0];
 
   always @* begin
     step_next = step_reg;
@@ -277,24 +288,34 @@ module bcp_lor (
   end
 
   always @(posedge clk) begin
-    if (!idle_state) begin
-      if (step_reg == STEP_PARTIAL) begin
-        span_low_reg  <= partial_low;
-        span_high_reg <= partial_high;
-      end
-      if (step_reg == STEP_SPAN) span_reg <= span_low_reg + span_high_reg;
-      if (step_reg == STEP_LOWER) begin
-        edge_lower_reg <= -$signed({2'b00, span_reg[SPAN_W-1:1]});
-        ladder_reg     <= -$signed({2'b00, span_reg[SPAN_W-1:1]});
-      end
-      if (step_reg == STEP_FIRST_EDGE) edge_upper_reg <= edge_lower_reg + $signed({1'b0, span_reg});
-      if ((step_reg >= STEP_FIRST_EDGE) && !ladder_ready) begin
-        ladder_reg <= ladder_next;
-        for (j = 1; j <= EDGES; j = j + 1) begin
-          if (step_reg == STEP_LOWER + j[STEP_W-1:0]) edge_reg[j] <= ladder_next;
-        end
-      end
+    if (idle_state) begin
+      ladder_reg <= {EDGE_W{1'b0}};
+    end else if (step_reg == STEP_LOWER) begin
+      ladder_reg     <= -half_span;
+      edge_lower_reg <= -half_span;
+      edge_upper_reg <= ladder_reg - half_span;
+    end else if (step_reg <= STEP_LAST_EDGE) begin
+      ladder_reg <= ladder_next;
     end
+  end
+
+  bcp_latch_rf #(
+      .DEPTH(EDGES),
+      .WIDTH(EDGE_W)
+  ) edge_table (
+      .clk    (clk),
+      .wr_en  (edge_write),
+      .wr_addr(edge_row),
+      .wr_data(ladder_next),
+      .rd_en  (1'b0),
+      .rd_addr({EDGE_ADDR_W{1'b0}}),
+      .rd_data(unused_edge_data),
+      .rows   (edge_rows)
+  );
+
+  genvar rung;
+  for (rung = 1; rung <= EDGES; rung = rung + 1) begin : g_edge
+    assign edge_value[rung] = $signed(edge_rows[(rung-1)*EDGE_W+:EDGE_W]);
   end
 
   // stage 1: decode and crystal sum
@@ -321,20 +342,47 @@ module bcp_lor (
   assign ua         = difference[SUM_W] ? difference[SUM_W-1:0] + HALF_TURN[SUM_W-1:0] :
                                           difference[SUM_W-1:0];
   assign a_first = (ua != {SUM_W{1'b0}}) && (ua < CRYSTALS);
-  assign ring_pair = a_first ? {ring_a1_reg, ring_b1_reg} : {ring_b1_reg, ring_a1_reg};
 
-  // The ring pair is registered here because it addresses the plane table in
-  // stage 3, and the 256:1 read mux behind it leaves no time for the order.
-  always @(posedge clk) begin
-    ua2_reg        <= ua;
-    a_first2_reg   <= a_first;
-    view2_reg      <= folded[INDEX_W-1:1];
-    ring_pair2_reg <= ring_pair;
-    dt2_reg        <= dt1_reg;
-    delayed2_reg   <= delayed1_reg;
+  // The table is addressed by two one-hot ring selects, so that no flop
+  // drives the whole read mux. A select of zero reads nothing.
+  assign ring_a_select = {{(RINGS - 1) {1'b0}}, 1'b1} << ring_a1_reg;
+  assign ring_b_select = {{(RINGS - 1) {1'b0}}, 1'b1} << ring_b1_reg;
+
+  always @* begin
+    first_select_next  = {RINGS{1'b0}};
+    second_select_next = {RINGS{1'b0}};
+    if (valid1_reg) begin
+      first_select_next  = a_first ? ring_a_select : ring_b_select;
+      second_select_next = a_first ? ring_b_select : ring_a_select;
+    end else if (table_read) begin
+      first_select_next  = {{(RINGS - 1) {1'b0}}, 1'b1} << lut_addr[RING_W+:RING_W];
+      second_select_next = {{(RINGS - 1) {1'b0}}, 1'b1} << lut_addr[0+:RING_W];
+    end
   end
 
-  // stage 3: radial position, ToF coordinate, table read
+  always @(posedge clk) begin
+    ua2_reg           <= ua;
+    a_first2_reg      <= a_first;
+    view2_reg         <= folded[INDEX_W-1:1];
+    dt2_reg           <= dt1_reg;
+    delayed2_reg      <= delayed1_reg;
+    first_select_reg  <= first_select_next;
+    second_select_reg <= second_select_next;
+  end
+
+  // table read
+  always @* begin
+    entry = {LUT_DATA_W{1'b0}};
+    for (first = 0; first < RINGS; first = first + 1) begin
+      for (second = 0; second < RINGS; second = second + 1) begin
+        if (first_select_reg[first] && second_select_reg[second]) begin
+          entry = entry | lut_rows[(first*RINGS+second)*LUT_DATA_W+:LUT_DATA_W];
+        end
+      end
+    end
+  end
+
+  // stage 3: radial position, ToF coordinate, plane
   assign distance    = a_first2_reg ? ua2_reg : HALF_TURN[SUM_W-1:0] - ua2_reg;
   assign radial      = $signed({1'b0, distance}) + $signed(radial_offset_reg);
   assign dt_extended = $signed({dt2_reg[DT_W-1], dt2_reg});
@@ -345,7 +393,13 @@ module bcp_lor (
     dt3_reg      <= dt_sinogram;
     view3_reg    <= view2_reg;
     delayed3_reg <= delayed2_reg;
+    entry3_reg   <= entry;
   end
+
+  assign plane = entry3_reg[PLANE_W-1:0];
+  assign plane_ok = entry3_reg[PLANE_W] && ({1'b0, plane} < num_planes);
+  assign set_one = delayed3_reg & delay_mode;
+  assign set_plane = (set_one ? num_planes : {PLANES_W{1'b0}}) + {1'b0, plane};
 
   // stage 4: radial range, ToF bin
   assign radial_index = radial3_reg[RADIAL_W-1:0];
@@ -359,7 +413,7 @@ module bcp_lor (
   // or above the upper edge and never count for a pair inside the span.
   always @* begin
     for (n = 1; n <= EDGES; n = n + 1) begin
-      at_or_above[n] = (dt_wide >= edge_reg[n]);
+      at_or_above[n] = (dt_wide >= edge_value[n]);
     end
     bin = {BIN_W{1'b0}};
     for (n = 1; n < EDGES; n = n + 1) begin
@@ -381,37 +435,33 @@ module bcp_lor (
   always @(posedge clk) begin
     radial_ok4_reg <= radial_ok;
     tof_ok4_reg    <= tof_ok;
+    plane_ok4_reg  <= plane_ok;
     bin4_reg       <= bin;
     term4_reg      <= term;
     view4_reg      <= view3_reg;
+    set_plane4_reg <= set_plane;
     delayed4_reg   <= delayed3_reg;
   end
 
-  // stage 5: plane check, (set x NUM_PLANES + plane) x 192 + view
-  assign lut_entry   = ram_rdata;
-  assign plane       = lut_entry[PLANE_W-1:0];
-  assign plane_ok    = lut_entry[PLANE_W] && ({1'b0, plane} < num_planes);
-  assign set_one     = delayed4_reg & delay_mode;
-  assign set_plane   = (set_one ? num_planes : {PLANES_W{1'b0}}) + {1'b0, plane};
-  assign row         = {1'b0, set_plane, 7'd0} + {2'b00, set_plane, 6'd0} + {9'd0, view4_reg};
+  // stage 5: (set x NUM_PLANES + plane) x 192 + view
+  assign row = {1'b0, set_plane4_reg, 7'd0} + {2'b00, set_plane4_reg, 6'd0} + {9'd0, view4_reg};
   assign word_offset = term4_reg + {9'd0, bin4_reg[BIN_W-1:LANE_W]};
-  assign base        = hist_base + {{(ADDR_W - TERM_W - 3) {1'b0}}, word_offset, 3'b000};
 
   always @(posedge clk) begin
-    keep5_reg     <= radial_ok4_reg & tof_ok4_reg & plane_ok;
+    keep5_reg     <= radial_ok4_reg & tof_ok4_reg & plane_ok4_reg;
     row5_reg      <= row;
-    base5_reg     <= base;
+    offset5_reg   <= word_offset;
     lane5_reg     <= bin4_reg[LANE_W-1:0];
     negative5_reg <= delayed4_reg & ~delay_mode;
   end
 
-  // stage 6: x RADIAL_BINS x ceil(TOF_BINS / 4)
-  assign product = {{STRIDE_W{1'b0}}, row5_reg} * {{ROW_W{1'b0}}, stride_reg};
+  // stage 6: x RADIAL_BINS x ceil(TOF_BINS / 4), plus the word within the bin row
+  assign product = {{STRIDE_W{1'b0}}, row5_reg} * {{ROW_W{1'b0}}, stride_reg} +
+      {{(PRODUCT_W - TERM_W) {1'b0}}, offset5_reg};
 
   always @(posedge clk) begin
     keep6_reg     <= keep5_reg;
     product6_reg  <= product;
-    base6_reg     <= base5_reg;
     lane6_reg     <= lane5_reg;
     negative6_reg <= negative5_reg;
   end
@@ -438,9 +488,11 @@ module bcp_lor (
   end
 
   // output queue
-  assign address = base6_reg + {{(ADDR_W - PRODUCT_W - 3) {1'b0}}, product6_reg, 3'b000};
-  assign push    = valid6_reg & keep6_reg;
-  assign drop    = valid6_reg & ~keep6_reg;
+  assign word_address = hist_base[ADDR_W-1:WORD_OFFSET_W] +
+      {{(WORD_ADDR_W - PRODUCT_W) {1'b0}}, product6_reg};
+  assign unused_base_bits = hist_base[WORD_OFFSET_W-1:0];
+  assign push = valid6_reg & keep6_reg;
+  assign drop = valid6_reg & ~keep6_reg;
 
   bcp_fifo #(
       .DEPTH(FIFO_DEPTH),
@@ -451,10 +503,10 @@ module bcp_lor (
       .clear  (1'b0),
       .s_valid(push),
       .s_ready(unused_fifo_ready),
-      .s_data ({address, lane6_reg, negative6_reg}),
+      .s_data ({word_address, lane6_reg, negative6_reg}),
       .m_valid(m_valid),
       .m_ready(m_ready),
-      .m_data ({m_address, m_lane, m_negative}),
+      .m_data ({m_word_address, m_lane, m_negative}),
       .count  (unused_fifo_count)
   );
 
@@ -474,24 +526,23 @@ module bcp_lor (
 
   assign s_ready = ladder_ready && (occupancy_reg < OCCUPANCY_LIMIT);
 
-  // plane table, the pipeline has priority
-  assign pipe_read   = valid2_reg;
-  assign table_issue = lut_request & ~table_busy_reg & ~lut_done_reg & ~pipe_read;
-  assign ram_enable  = pipe_read | table_issue;
-  assign ram_write   = table_issue & lut_write;
-  assign ram_addr    = pipe_read ? ring_pair2_reg : lut_addr;
+  // plane table port, the pipeline has priority
+  assign table_issue = lut_request & ~table_busy_reg & ~lut_done_reg & ~valid1_reg;
+  assign table_write = table_issue & lut_write;
+  assign table_read = table_issue & ~lut_write;
 
-  bcp_ram_1p #(
-      .DEPTH    (LUT_DEPTH),
-      .WIDTH    (LUT_DATA_W),
-      .USE_MACRO(0)
+  bcp_latch_rf #(
+      .DEPTH(LUT_DEPTH),
+      .WIDTH(LUT_DATA_W)
   ) plane_table (
-      .clk  (clk),
-      .en   (ram_enable),
-      .we   (ram_write),
-      .addr (ram_addr),
-      .wdata(lut_wdata),
-      .rdata(ram_rdata)
+      .clk    (clk),
+      .wr_en  (table_write),
+      .wr_addr(lut_addr),
+      .wr_data(lut_wdata),
+      .rd_en  (1'b0),
+      .rd_addr({LUT_ADDR_W{1'b0}}),
+      .rd_data(unused_lut_data),
+      .rows   (lut_rows)
   );
 
   always @* begin
@@ -507,13 +558,14 @@ module bcp_lor (
       lut_done_reg   <= 1'b0;
     end else begin
       table_busy_reg <= table_busy_next;
-      table_read_reg <= table_issue & ~lut_write;
-      lut_done_reg   <= ram_write | table_read_reg;
+      table_read_reg <= table_read;
+      lut_done_reg   <= table_write | table_read_reg;
     end
   end
 
+  assign m_address    = {m_word_address, {WORD_OFFSET_W{1'b0}}};
   assign lut_done     = lut_done_reg;
-  assign lut_rdata    = ram_rdata;
+  assign lut_rdata    = entry3_reg;
   assign out_of_range = out_of_range_reg;
   assign idle         = (occupancy_reg == {OCCUPANCY_W{1'b0}}) & ~out_of_range_reg;
 

@@ -16,9 +16,14 @@ module bcp_lor_checker (
     input logic                          ladder_ready,
     input logic signed [           17:0] edge_lower,
     input logic signed [           17:0] edge_upper,
-    input logic signed [           17:0] edges       [1:15],
+    input logic signed [           17:0] edges        [1:15],
     input logic                          push,
-    input logic                          queue_ready
+    input logic                          queue_ready,
+    input logic                          edge_write,
+    input logic                          table_write,
+    input logic        [            7:0] table_row,
+    input logic        [           15:0] first_select,
+    input logic        [           15:0] second_select
 );
 
   localparam int EDGES = 15;
@@ -73,6 +78,30 @@ module bcp_lor_checker (
   ready_after_ladder :
   assert property (@(posedge clk) disable iff (!rst_n) s_ready |-> ladder_ready);
 
+  // register file rows are never used in the cycle after their write
+  table_row_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) table_write |=> !(first_select[$past(
+      table_row[7:4]
+  )] && second_select[$past(
+      table_row[3:0]
+  )]))
+  else $error("plane table row %0d read in the cycle after its write", $past(table_row));
+
+  ladder_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_write |-> !ladder_ready ##1 !ladder_ready);
+
+  // one table row at most
+  select_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      first_select
+  ) && $onehot0(
+      second_select
+  ) && ($onehot(
+      first_select
+  ) == $onehot(
+      second_select
+  )));
+
   // edge ladder
   first_edge_step :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -93,22 +122,27 @@ module bcp_lor_checker (
 endmodule
 
 bind bcp_lor bcp_lor_checker lor_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .s_valid     (s_valid),
-    .s_ready     (s_ready),
-    .m_valid     (m_valid),
-    .m_address   (m_address),
-    .m_lane      (m_lane),
-    .m_negative  (m_negative),
-    .m_ready     (m_ready),
-    .out_of_range(out_of_range),
-    .idle        (idle),
-    .tof_bin_w   (tof_bin_w),
-    .ladder_ready(ladder_ready),
-    .edge_lower  (edge_lower_reg),
-    .edge_upper  (edge_upper_reg),
-    .edges       (edge_reg),
-    .push        (push),
-    .queue_ready (unused_fifo_ready)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_valid      (s_valid),
+    .s_ready      (s_ready),
+    .m_valid      (m_valid),
+    .m_address    (m_address),
+    .m_lane       (m_lane),
+    .m_negative   (m_negative),
+    .m_ready      (m_ready),
+    .out_of_range (out_of_range),
+    .idle         (idle),
+    .tof_bin_w    (tof_bin_w),
+    .ladder_ready (ladder_ready),
+    .edge_lower   (edge_lower_reg),
+    .edge_upper   (edge_upper_reg),
+    .edges        (edge_value),
+    .push         (push),
+    .queue_ready  (unused_fifo_ready),
+    .edge_write   (edge_write),
+    .table_write  (table_write),
+    .table_row    (lut_addr),
+    .first_select (first_select_reg),
+    .second_select(second_select_reg)
 );
