@@ -43,6 +43,7 @@ module bcp_list (
   localparam BYTE_OFFSET_W = 3;
   localparam ADDR_W = `BCP_ADDR_W;
   localparam WORD_W = `BCP_WORD_W;
+  localparam OFFSET_W = ADDR_W - BYTE_OFFSET_W;
 
   // run start
   reg  [`BCP_RUN_STATE_W-1:0] run_state_reg;
@@ -168,31 +169,55 @@ module bcp_list (
 
   assign bursts_in_flight = burst_issue_pointer_reg - burst_done_pointer_reg;
 
+  // Ring offsets are kept in words, because LIST_TAIL and LIST_SIZE are
+  // multiples of 8 bytes.
+  function [ADDR_W-BYTE_OFFSET_W-1:0] ring_wrap;
+    input [ADDR_W-BYTE_OFFSET_W-1:0] offset;
+    input [ADDR_W-BYTE_OFFSET_W-1:0] size;
+    reg [ADDR_W-BYTE_OFFSET_W:0] excess;
+    begin
+      excess    = {1'b0, offset} - {1'b0, size};
+      ring_wrap = excess[ADDR_W-BYTE_OFFSET_W] ? offset : excess[ADDR_W-BYTE_OFFSET_W-1:0];
+    end
+  endfunction
+
+  wire [OFFSET_W-1:0] tail_words;
+  wire [OFFSET_W-1:0] size_words;
+  // aligned by the register block
+  (* maybe_unused *)
+  wire [BOUNDARY_W+2*BYTE_OFFSET_W-1:0] unused_low_bits;
+
+  assign unused_low_bits = {
+    list_base[BOUNDARY_W-1:0], list_tail[BYTE_OFFSET_W-1:0], list_size[BYTE_OFFSET_W-1:0]
+  };
+
+  assign tail_words = list_tail[ADDR_W-1:BYTE_OFFSET_W];
+  assign size_words = list_size[ADDR_W-1:BYTE_OFFSET_W];
+
   // burst decision
-  reg  [ ADDR_W-1:0] issue_pointer_reg;
-  reg  [ ADDR_W-1:0] issue_pointer_next;
-  reg                awvalid_reg;
-  reg                awvalid_next;
-  reg  [ ADDR_W-1:0] awaddr_reg;
-  reg  [ ADDR_W-1:0] awaddr_next;
-  reg  [  LEN_W-1:0] awlen_reg;
-  reg  [  LEN_W-1:0] awlen_next;
-  reg  [ ADDR_W-1:0] issue_sum;
-  wire [BEATS_W-1:0] boundary_beats;
-  wire [BEATS_W-1:0] burst_beats;
-  wire [ ADDR_W-1:0] burst_bytes;
-  wire [ ADDR_W-1:0] ring_gap;
-  wire               burst_complete;
-  wire               burst_wanted;
-  wire               ring_room;
-  wire               burst_issue;
-  wire               aw_handshake;
+  reg  [OFFSET_W-1:0] issue_pointer_reg;
+  reg  [OFFSET_W-1:0] issue_pointer_next;
+  reg                 awvalid_reg;
+  reg                 awvalid_next;
+  reg  [   LEN_W-1:0] awlen_reg;
+  reg  [   LEN_W-1:0] awlen_next;
+  reg  [OFFSET_W-1:0] issue_sum;
+  wire [ BEATS_W-1:0] boundary_beats;
+  wire [ BEATS_W-1:0] burst_beats;
+  wire [  OFFSET_W:0] tail_distance;
+  wire                tail_behind;
+  wire [OFFSET_W-1:0] ring_gap;
+  wire                burst_complete;
+  wire                burst_wanted;
+  wire                ring_room;
+  wire                burst_issue;
+  wire                aw_handshake;
 
   // beats left before the next 128-byte boundary
-  assign boundary_beats = BOUNDARY_BEATS[BEATS_W-1:0] - {1'b0, issue_pointer_reg[BOUNDARY_W-1:BYTE_OFFSET_W]};
+  assign boundary_beats = BOUNDARY_BEATS[BEATS_W-1:0] -
+      {1'b0, issue_pointer_reg[BOUNDARY_W-BYTE_OFFSET_W-1:0]};
   assign burst_complete = (words_waiting >= {2'b00, boundary_beats});
   assign burst_beats = burst_complete ? boundary_beats : words_waiting[BEATS_W-1:0];
-  assign burst_bytes = {{(ADDR_W - BEATS_W - BYTE_OFFSET_W) {1'b0}}, burst_beats, 3'b000};
 
   // A flush waits for a pending marker, which enters the FIFO in the next
   // cycle because nothing arrives while flushing.
@@ -200,32 +225,31 @@ module bcp_list (
       (flush && (words_waiting != {FIFO_POINTER_W{1'b0}}) && !marker_pending_reg);
 
   // equal pointers mean an empty ring, so a burst must leave at least one word free
-  assign ring_gap = (list_tail > issue_pointer_reg) ? (list_tail - issue_pointer_reg) :
-      (list_size - (issue_pointer_reg - list_tail));
-  assign ring_room = (ring_gap > burst_bytes);
+  assign tail_distance = {1'b0, tail_words} - {1'b0, issue_pointer_reg};
+  assign tail_behind = tail_distance[OFFSET_W] || (tail_distance == {(OFFSET_W + 1) {1'b0}});
+  assign ring_gap = tail_behind ? tail_distance[OFFSET_W-1:0] + size_words :
+      tail_distance[OFFSET_W-1:0];
+  assign ring_room = (ring_gap > {{(OFFSET_W - BEATS_W) {1'b0}}, burst_beats});
 
   assign burst_issue = !run_start && !awvalid_reg && burst_wanted && ring_room &&
       (bursts_in_flight < BURSTS_MAX[BURST_POINTER_W-1:0]);
   assign aw_handshake = awvalid_reg && m_axi_awready;
 
   always @* begin
-    issue_sum = issue_pointer_reg + {{(ADDR_W - LEN_W - BYTE_OFFSET_W - 1) {1'b0}},
-                                     {1'b0, awlen_reg} + 1'b1, 3'b000};
+    issue_sum = issue_pointer_reg + {{(OFFSET_W - LEN_W - 1) {1'b0}}, {1'b0, awlen_reg} + 1'b1};
 
     issue_pointer_next = issue_pointer_reg;
     awvalid_next = awvalid_reg;
-    awaddr_next = awaddr_reg;
     awlen_next = awlen_reg;
 
     if (run_start) begin
-      issue_pointer_next = list_tail;
+      issue_pointer_next = tail_words;
     end else if (aw_handshake) begin
-      issue_pointer_next = (issue_sum >= list_size) ? (issue_sum - list_size) : issue_sum;
+      issue_pointer_next = ring_wrap(issue_sum, size_words);
     end
 
     if (burst_issue) begin
       awvalid_next = 1'b1;
-      awaddr_next  = list_base + issue_pointer_reg;
       awlen_next   = burst_beats[LEN_W-1:0] - 1'b1;
     end else if (aw_handshake) begin
       awvalid_next = 1'b0;
@@ -246,24 +270,23 @@ module bcp_list (
   assign b_handshake  = m_axi_bvalid && m_axi_bready;
 
   // head, which advances whatever the response because bcp_axi counts the errors
-  reg  [ADDR_W-1:0] head_reg;
-  reg  [ADDR_W-1:0] head_next;
-  reg  [ADDR_W-1:0] head_sum;
+  reg  [OFFSET_W-1:0] head_reg;
+  reg  [OFFSET_W-1:0] head_next;
+  reg  [OFFSET_W-1:0] head_sum;
   (* maybe_unused *)
-  wire [       1:0] unused_bresp;
+  wire [         1:0] unused_bresp;
 
   assign unused_bresp = m_axi_bresp;
 
   always @* begin
-    head_sum = head_reg + {{(ADDR_W - LEN_W - BYTE_OFFSET_W - 1) {1'b0}},
-                           {1'b0, burst_len_reg[burst_done_pointer_reg[BURST_INDEX_W-1:0]]} + 1'b1,
-                           3'b000};
+    head_sum = head_reg + {{(OFFSET_W - LEN_W - 1) {1'b0}},
+                           {1'b0, burst_len_reg[burst_done_pointer_reg[BURST_INDEX_W-1:0]]} + 1'b1};
 
     head_next = head_reg;
     if (run_start) begin
-      head_next = list_tail;
+      head_next = tail_words;
     end else if (b_handshake) begin
-      head_next = (head_sum >= list_size) ? (head_sum - list_size) : head_sum;
+      head_next = ring_wrap(head_sum, size_words);
     end
   end
 
@@ -315,8 +338,8 @@ module bcp_list (
       burst_data_pointer_reg  <= {BURST_POINTER_W{1'b0}};
       burst_done_pointer_reg  <= {BURST_POINTER_W{1'b0}};
       beat_reg                <= {LEN_W{1'b0}};
-      issue_pointer_reg       <= {ADDR_W{1'b0}};
-      head_reg                <= {ADDR_W{1'b0}};
+      issue_pointer_reg       <= {OFFSET_W{1'b0}};
+      head_reg                <= {OFFSET_W{1'b0}};
       awvalid_reg             <= 1'b0;
     end else begin
       run_state_reg           <= run_state;
@@ -340,16 +363,22 @@ module bcp_list (
 
   // payload registers
   always @(posedge clk) begin
-    awaddr_reg <= awaddr_next;
-    awlen_reg  <= awlen_next;
+    awlen_reg <= awlen_next;
     if (burst_issue) burst_len_reg[burst_issue_pointer_reg[BURST_INDEX_W-1:0]] <= awlen_next;
   end
 
   assign m_axi_awvalid = awvalid_reg;
-  assign m_axi_awaddr = awaddr_reg;
+  // The issue pointer holds still while AW is offered, and the arbiter
+  // registers the address, so the sum needs no flop of its own. LIST_BASE is
+  // a multiple of 128 bytes.
+  assign m_axi_awaddr = {
+    list_base[ADDR_W-1:BOUNDARY_W] + issue_pointer_reg[OFFSET_W-1:BOUNDARY_W-BYTE_OFFSET_W],
+    issue_pointer_reg[BOUNDARY_W-BYTE_OFFSET_W-1:0],
+    {BYTE_OFFSET_W{1'b0}}
+  };
   assign m_axi_awlen = {4'b0000, awlen_reg};
   assign m_axi_bready = 1'b1;
-  assign list_head = head_reg;
+  assign list_head = {head_reg, {BYTE_OFFSET_W{1'b0}}};
   assign lost = lost_reg;
   assign idle = (fifo_count == {FIFO_POINTER_W{1'b0}}) && !marker_pending_reg &&
       (bursts_in_flight == {BURST_POINTER_W{1'b0}}) && !s_valid;
