@@ -30,7 +30,7 @@ UNIT_FILES = {
     "lor": ["rtl/bcp_lor.v"],
     "hist": ["rtl/bcp_hist*.v"],
     "list": ["rtl/bcp_list.v"],
-    "regs_axi": ["rtl/bcp_regs.v", "rtl/bcp_axi.v"],
+    "regs_axi": ["rtl/bcp_regs*.v", "rtl/bcp_axi.v"],
 }
 
 # fixed operator list, the first that applies to a drawn line is used
