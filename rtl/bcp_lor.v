@@ -74,7 +74,8 @@ module bcp_lor (
   // edge settles for a cycle in the register file before the ladder is used.
   localparam [STEP_W-1:0] STEP_LOWER = 6'd16;
   localparam [STEP_W-1:0] STEP_FIRST_EDGE = STEP_LOWER + 6'd1;
-  localparam [STEP_W-1:0] STEP_LAST_EDGE = STEP_LOWER + EDGES;
+  localparam [STEP_W-1:0] EDGE_STEPS = EDGES;
+  localparam [STEP_W-1:0] STEP_LAST_EDGE = STEP_LOWER + EDGE_STEPS;
   localparam [STEP_W-1:0] STEP_READY = STEP_LAST_EDGE + 6'd2;
   localparam [BIN_W-1:0] LAST_BIN = EDGES;
 
@@ -97,6 +98,7 @@ module bcp_lor (
   wire                                   summing;
   wire                                   span_term;
   wire signed [              EDGE_W-1:0] bin_width_edge;
+  wire signed [              EDGE_W-1:0] ladder_step;
   wire signed [              EDGE_W-1:0] ladder_next;
   wire signed [              EDGE_W-1:0] half_span;
   wire                                   edge_write;
@@ -270,7 +272,8 @@ module bcp_lor (
   assign summing = (step_reg < STEP_LOWER);
   assign span_term = ({1'b0, step_reg[BIN_W-1:0]} < tof_bins);
   assign bin_width_edge = $signed({{(EDGE_W - BIN_WIDTH_W) {1'b0}}, tof_bin_w});
-  assign ladder_next = ladder_reg + ((summing && !span_term) ? {EDGE_W{1'b0}} : bin_width_edge);
+  assign ladder_step = (summing && !span_term) ? $signed({EDGE_W{1'b0}}) : bin_width_edge;
+  assign ladder_next = ladder_reg + ladder_step;
   assign half_span = $signed({1'b0, ladder_reg[EDGE_W-1:1]});
   assign ladder_ready = (step_reg == STEP_READY) && !idle_state;
   assign edge_write = !idle_state && (step_reg >= STEP_FIRST_EDGE) && (step_reg <= STEP_LAST_EDGE);
@@ -306,7 +309,7 @@ module bcp_lor (
       .clk    (clk),
       .wr_en  (edge_write),
       .wr_addr(edge_row),
-      .wr_data(ladder_next),
+      .wr_data($unsigned(ladder_next)),
       .rd_en  (1'b0),
       .rd_addr({EDGE_ADDR_W{1'b0}}),
       .rd_data(unused_edge_data),
