@@ -7,10 +7,7 @@ module bcp_regs (
     input                                      s_apb_psel,
     input                                      s_apb_penable,
     input                                      s_apb_pwrite,
-    // bits 1..0 of the byte address are ignored
-    /* verilator lint_off UNUSEDSIGNAL */
     input  [              `BCP_APB_ADDR_W-1:0] s_apb_paddr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  [                             31:0] s_apb_pwdata,
     output [                             31:0] s_apb_prdata,
     output                                     s_apb_pready,

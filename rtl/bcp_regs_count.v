@@ -124,7 +124,6 @@ module bcp_regs_count (
     end
   end
 
-  // increments
   // Every pulse comes from a flop in its unit, so the scalar events are
   // added without a capture stage. The lane counts take one more cycle.
   always @* begin
