@@ -171,16 +171,6 @@ module bcp_list (
 
   // Ring offsets are kept in words, because LIST_TAIL and LIST_SIZE are
   // multiples of 8 bytes.
-  function [ADDR_W-BYTE_OFFSET_W-1:0] ring_wrap;
-    input [ADDR_W-BYTE_OFFSET_W-1:0] offset;
-    input [ADDR_W-BYTE_OFFSET_W-1:0] size;
-    reg [ADDR_W-BYTE_OFFSET_W:0] excess;
-    begin
-      excess    = {1'b0, offset} - {1'b0, size};
-      ring_wrap = excess[ADDR_W-BYTE_OFFSET_W] ? offset : excess[ADDR_W-BYTE_OFFSET_W-1:0];
-    end
-  endfunction
-
   wire [OFFSET_W-1:0] tail_words;
   wire [OFFSET_W-1:0] size_words;
   // aligned by the register block
@@ -201,7 +191,9 @@ module bcp_list (
   reg                 awvalid_next;
   reg  [   LEN_W-1:0] awlen_reg;
   reg  [   LEN_W-1:0] awlen_next;
-  reg  [OFFSET_W-1:0] issue_sum;
+  wire [OFFSET_W-1:0] issue_sum;
+  wire [  OFFSET_W:0] issue_excess;
+  wire [OFFSET_W-1:0] issue_wrapped;
   wire [ BEATS_W-1:0] boundary_beats;
   wire [ BEATS_W-1:0] burst_beats;
   wire [  OFFSET_W:0] tail_distance;
@@ -235,9 +227,12 @@ module bcp_list (
       (bursts_in_flight < BURSTS_MAX[BURST_POINTER_W-1:0]);
   assign aw_handshake = awvalid_reg && m_axi_awready;
 
-  always @* begin
-    issue_sum = issue_pointer_reg + {{(OFFSET_W - LEN_W - 1) {1'b0}}, {1'b0, awlen_reg} + 1'b1};
+  // the sum wraps at LIST_SIZE, found from the borrow of one subtraction
+  assign issue_sum = issue_pointer_reg + {{(OFFSET_W - LEN_W - 1) {1'b0}}, {1'b0, awlen_reg} + 1'b1};
+  assign issue_excess = {1'b0, issue_sum} - {1'b0, size_words};
+  assign issue_wrapped = issue_excess[OFFSET_W] ? issue_sum : issue_excess[OFFSET_W-1:0];
 
+  always @* begin
     issue_pointer_next = issue_pointer_reg;
     awvalid_next = awvalid_reg;
     awlen_next = awlen_reg;
@@ -245,7 +240,7 @@ module bcp_list (
     if (run_start) begin
       issue_pointer_next = tail_words;
     end else if (aw_handshake) begin
-      issue_pointer_next = ring_wrap(issue_sum, size_words);
+      issue_pointer_next = issue_wrapped;
     end
 
     if (burst_issue) begin
@@ -272,21 +267,25 @@ module bcp_list (
   // head, which advances whatever the response because bcp_axi counts the errors
   reg  [OFFSET_W-1:0] head_reg;
   reg  [OFFSET_W-1:0] head_next;
-  reg  [OFFSET_W-1:0] head_sum;
+  wire [OFFSET_W-1:0] head_sum;
+  wire [  OFFSET_W:0] head_excess;
+  wire [OFFSET_W-1:0] head_wrapped;
   (* maybe_unused *)
   wire [         1:0] unused_bresp;
 
   assign unused_bresp = m_axi_bresp;
 
-  always @* begin
-    head_sum = head_reg + {{(OFFSET_W - LEN_W - 1) {1'b0}},
-                           {1'b0, burst_len_reg[burst_done_pointer_reg[BURST_INDEX_W-1:0]]} + 1'b1};
+  assign head_sum = head_reg + {{(OFFSET_W - LEN_W - 1) {1'b0}},
+                                {1'b0, burst_len_reg[burst_done_pointer_reg[BURST_INDEX_W-1:0]]} + 1'b1};
+  assign head_excess = {1'b0, head_sum} - {1'b0, size_words};
+  assign head_wrapped = head_excess[OFFSET_W] ? head_sum : head_excess[OFFSET_W-1:0];
 
+  always @* begin
     head_next = head_reg;
     if (run_start) begin
       head_next = tail_words;
     end else if (b_handshake) begin
-      head_next = ring_wrap(head_sum, size_words);
+      head_next = head_wrapped;
     end
   end
 
