@@ -62,6 +62,7 @@ class bcp_dram_model;
   int unsigned write_errors;
   int unsigned read_errors;
   int unsigned hazard_reads;
+  int unsigned ordered_commits;
   int unsigned bursts_by_id[16];
 
   protected bcp_dram_region_t regions[$];
@@ -217,8 +218,18 @@ class bcp_dram_model;
     end
   endfunction
 
+  protected function bit same_target(bcp_dram_write a, bcp_dram_write b);
+    longint unsigned a_end;
+    longint unsigned b_end;
+    if (a.id != b.id) return 0;
+    a_end = 64'(a.addr) + 8 * (64'(a.len) + 1);
+    b_end = 64'(b.addr) + 8 * (64'(b.len) + 1);
+    return 64'(a.addr) < b_end && 64'(b.addr) < a_end;
+  endfunction
+
   // A complete write is committed at a random cycle between its last beat and
-  // its B response, so a read issued before the B can see the old data.
+  // its B response, so a read issued before the B can see the old data. A
+  // write never commits ahead of an earlier write with its ID to its address.
   protected function void complete(bcp_dram_write write, longint unsigned cycle);
     int unsigned gap;
     if (write.data.size() != write.len + 1)
@@ -228,6 +239,13 @@ class bcp_dram_model;
     gap = 1 + $urandom_range(response_gap_max, 0);
     write.respond_cycle = cycle + 64'(gap);
     write.commit_cycle = cycle + 64'($urandom_range(gap, 0));
+    foreach (commits[i])
+      if (!commits[i].committed && same_target(commits[i], write) &&
+          commits[i].commit_cycle > write.commit_cycle) begin
+        write.commit_cycle = commits[i].commit_cycle;
+        ordered_commits++;
+      end
+    if (write.respond_cycle < write.commit_cycle) write.respond_cycle = write.commit_cycle;
     write.resp = 2'b00;
     if (in_ranges(error_ranges, 64'(write.addr), 8 * (64'(write.len) + 1)) ||
         bcp_chance(write_error_percent))
@@ -316,13 +334,10 @@ class bcp_dram_model;
       if (vif.cb.wvalid && wready) accept_w(cycle);
       if (vif.cb.arvalid && arready) accept_ar(cycle);
 
-      for (int i = commits.size() - 1; i >= 0; i--) begin
-        if (commits[i].committed) commits.delete(i);
-        else if (commits[i].commit_cycle <= cycle) begin
-          commit(commits[i], cycle);
-          commits.delete(i);
-        end
-      end
+      // issue order, so that writes to one address due together land in order
+      foreach (commits[i])
+        if (!commits[i].committed && commits[i].commit_cycle <= cycle) commit(commits[i], cycle);
+      for (int i = commits.size() - 1; i >= 0; i--) if (commits[i].committed) commits.delete(i);
 
       if (b_active == null) choose_b(cycle);
       if (r_active == null) choose_r(cycle);
