@@ -143,10 +143,9 @@ class bcp_model;
   longint unsigned stop_cycle;
   bcp_link_xfer_t  xfers[$];
 
-  // cycles each lane spent waiting with tready low, counted from the start of
-  // the run up to each transfer (key cycle * 32 + lane) and up to the drain
-  longint unsigned waits_at[longint unsigned];
-  longint unsigned waits_at_stop[24];
+  // the cycle in which each transfer (key cycle * 32 + lane) left its input
+  // register, where the testbench saw it
+  longint unsigned leave_at[longint unsigned];
 
   // results per transfer
   bcp_fate_e fate[$];
@@ -160,6 +159,15 @@ class bcp_model;
   longint      seed_key_u;
   logic [31:0] reference32;
   longint      max_kept_u;
+  bit          any_kept;
+  int          undetermined_words;
+
+  // +MODEL_TRACE lists the fate of every transfer
+  bit          trace;
+
+  // words this close to the range limit, in LSB beyond the span in which they
+  // can be checked, are left undetermined
+  longint      range_margin = 256 * 1024;
   logic [23:0] timeout_status;
   logic [23:0] link_error_status;
   logic [23:0] drop_status;
@@ -262,6 +270,8 @@ class bcp_model;
     seed_coarse = '0;
     seed_key_u = 0;
     max_kept_u = 0;
+    any_kept = 0;
+    undetermined_words = 0;
     timeout_status = '0;
     link_error_status = '0;
     drop_status = '0;
@@ -293,10 +303,11 @@ class bcp_model;
     return seed_coarse + 40'(ticks);
   endfunction
 
-  function longint unsigned waits_before(longint unsigned cycle, int lane);
+  // Where the testbench did not see it, a word is taken to leave at once.
+  function longint unsigned leave_cycle(int index);
     longint unsigned key;
-    key = cycle * 32 + lane;
-    return waits_at.exists(key) ? waits_at[key] : 0;
+    key = xfers[index].cycle * 32 + longint'(xfers[index].lane);
+    return leave_at.exists(key) ? leave_at[key] : xfers[index].cycle + 1;
   endfunction
 
   // A lane's timer counts microsecond ticks of unknown phase, so a gap is a
@@ -313,21 +324,62 @@ class bcp_model;
     return 0;
   endfunction
 
+  // The transfer that seeds the run clock: the first one of an enabled lane
+  // that carries a single or a heartbeat, the lowest lane on a tie.
+  function int find_seed();
+    foreach (xfers[i])
+      if (module_en[xfers[i].lane] && !xfers[i].word[71]) return i;
+    return -1;
+  endfunction
+
+  // R in unwrapped time, zero at the seed's own check
+  function longint run_clock_u(longint unsigned cycle);
+    longint unsigned seed_cycle;
+    seed_cycle = xfers[seed_xfer].cycle;
+    if (cycle <= seed_cycle + 1) return 0;
+    return longint'(cycle - seed_cycle - 1) * 1024;
+  endfunction
+
+  // A word is checked in the cycle it leaves its input register. A word
+  // whose verdict changes within the margin either side is undetermined.
+  function int range_verdict(int index, output longint time_u);
+    localparam longint Limit = 64'sd1 << 24;
+    longint low_u;
+    longint most_ahead;
+    longint least_ahead;
+    logic [31:0] difference;
+    low_u = run_clock_u(leave_cycle(index)) - range_margin;
+    difference = xfers[index].word[31:0] - (reference32 + 32'(low_u));
+    most_ahead = longint'($signed(difference));
+    least_ahead = most_ahead - 2 * range_margin;
+    time_u = low_u + most_ahead;
+    if (least_ahead >= -Limit && most_ahead < Limit) return 1;
+    if (least_ahead >= Limit || most_ahead < -Limit) return 0;
+    return -1;
+  endfunction
+
   function void run_lanes();
     bit          lane_seeded[24];
     longint      bound_u[24];
     bit          lane_timed_out[24];
-    longint unsigned last_kept[24];
-    longint unsigned waited_at_kept[24];
-    bit          have_reference;
+    longint unsigned idle_since_kept[24];
+    longint unsigned empty_from[24];
 
-    have_reference = 0;
     for (int lane = 0; lane < 24; lane++) begin
       lane_seeded[lane] = 0;
       bound_u[lane] = 0;
       lane_timed_out[lane] = 0;
-      last_kept[lane] = start_cycle;
-      waited_at_kept[lane] = 0;
+      idle_since_kept[lane] = 0;
+      empty_from[lane] = start_cycle;
+    end
+
+    // run clock
+    seed_xfer = find_seed();
+    if (seed_xfer >= 0) begin
+      seeded = 1;
+      reference32 = xfers[seed_xfer].word[31:0];
+      seed_coarse = xfers[seed_xfer].word[49:10];
+      seed_key_u = -longint'(xfers[seed_xfer].word[9:0]);
     end
 
     foreach (xfers[i]) begin
@@ -339,7 +391,8 @@ class bcp_model;
       longint      time_u;
       bcp_fate_e   outcome;
       int          verdict;
-      longint unsigned waited;
+      int          in_range;
+      longint unsigned idle;
 
       lane = xfers[i].lane;
       word = xfers[i].word;
@@ -354,17 +407,16 @@ class bcp_model;
         continue;
       end
 
-      if (kind[1] == 1'b0 && !have_reference) begin
-        have_reference = 1;
-        reference32 = time32;
-      end
-
-      // A word inside the uncertain band is judged as if the lane were still
-      // open. That is exact unless the word would be kept.
+      // The timer runs only while the input register is empty. A word inside
+      // the uncertain band is judged as if the lane were still open. That is
+      // exact unless the word would be kept.
       verdict = 0;
-      waited = waits_before(xfers[i].cycle, lane);
+      idle = idle_since_kept[lane];
+      if (xfers[i].cycle > empty_from[lane]) idle += xfers[i].cycle - empty_from[lane];
+      empty_from[lane] = leave_cycle(i);
+      idle_since_kept[lane] = idle;
       if (!lane_timed_out[lane]) begin
-        verdict = timer_verdict(xfers[i].cycle - last_kept[lane] - (waited - waited_at_kept[lane]));
+        verdict = timer_verdict(idle);
         if (verdict > 0) begin
           lane_timed_out[lane] = 1;
           timeout_status[lane] = 1'b1;
@@ -398,24 +450,23 @@ class bcp_model;
         continue;
       end
 
-      if (!lane_seeded[lane]) begin
-        distance = time32 - reference32;
-        time_u = longint'($signed(distance));
+      // range check against R, then the lane bound
+      in_range = range_verdict(i, time_u);
+      if (in_range < 0) undetermined_words++;
+      if (in_range == 0) outcome = kind == BCP_KIND_SINGLE ? BCP_FATE_RANGE : BCP_FATE_STALE;
+      else if (!lane_seeded[lane]) begin
         lane_seeded[lane] = 1;
         bound_u[lane] = (kind == BCP_KIND_SINGLE) ? time_u - 16777 : time_u;
         outcome = (kind == BCP_KIND_SINGLE) ? BCP_FATE_STORED : BCP_FATE_HEARTBEAT;
       end else begin
         distance = time32 - 32'(bound_u[lane] + longint'(reference32));
-        if (distance[31]) time_u = bound_u[lane] + longint'(distance) - 64'sh1_0000_0000;
-        else time_u = bound_u[lane] + longint'(distance);
         if (kind == BCP_KIND_HEARTBEAT) begin
-          if (distance >= 32'h0100_0000) outcome = BCP_FATE_STALE;
+          if (distance == 0 || distance[31]) outcome = BCP_FATE_STALE;
           else begin
             outcome = BCP_FATE_HEARTBEAT;
             bound_u[lane] = time_u;
           end
         end else if (distance[31]) outcome = BCP_FATE_LATE;
-        else if (distance >= 32'h0100_0000) outcome = BCP_FATE_RANGE;
         else begin
           outcome = BCP_FATE_STORED;
           if (time_u - 16777 > bound_u[lane]) bound_u[lane] = time_u - 16777;
@@ -425,21 +476,11 @@ class bcp_model;
       case (outcome)
         BCP_FATE_STORED, BCP_FATE_HEARTBEAT: begin
           if (verdict < 0) ambiguous_timeouts++;
-          last_kept[lane] = xfers[i].cycle;
-          waited_at_kept[lane] = waited;
-          if (!seeded || time_u > max_kept_u) max_kept_u = time_u;
-          if (!seeded) begin
-            seeded = 1;
-            seed_xfer = i;
-            seed_coarse = word[49:10];
-            seed_key_u = time_u - longint'(word[9:0]);
-          end
+          idle_since_kept[lane] = 0;
+          if (!any_kept || time_u > max_kept_u) max_kept_u = time_u;
+          any_kept = 1;
         end
-        BCP_FATE_LATE: begin
-          counter[BCP_CNT_DROPPED]++;
-          drop_status[lane] = 1'b1;
-        end
-        BCP_FATE_RANGE: begin
+        BCP_FATE_LATE, BCP_FATE_RANGE: begin
           counter[BCP_CNT_DROPPED]++;
           drop_status[lane] = 1'b1;
         end
@@ -448,13 +489,19 @@ class bcp_model;
       fate.push_back(outcome);
       xfer_time_u.push_back(time_u);
       lane_bound_u.push_back(bound_u[lane]);
+      if (trace)
+        $display("model: cycle %0d lane %0d left %0d idle %0d time %0d bound %0d %s", xfers[i].cycle,
+                 lane, leave_cycle(i), idle, time_u, bound_u[lane], outcome.name());
     end
 
     // quiet lanes up to the drain
     for (int lane = 0; lane < 24; lane++) begin
       int verdict;
+      longint unsigned idle;
       if (!module_en[lane] || lane_timed_out[lane]) continue;
-      verdict = timer_verdict(stop_cycle - last_kept[lane] - (waits_at_stop[lane] - waited_at_kept[lane]));
+      idle = idle_since_kept[lane];
+      if (stop_cycle > empty_from[lane]) idle += stop_cycle - empty_from[lane];
+      verdict = timer_verdict(idle);
       if (verdict < 0) timeout_status_free[lane] = 1'b1;
       if (verdict > 0) timeout_status[lane] = 1'b1;
     end
@@ -772,8 +819,8 @@ class bcp_model;
   endfunction
 
   function void report(int limit = 40);
-    $display("model: %0d transfers, %0d singles, %0d tokens (%0d certain)", xfers.size(),
-             stream.size(), tokens.size(), certain_tokens);
+    $display("model: %0d transfers, %0d singles, %0d tokens (%0d certain), %0d undetermined words",
+             xfers.size(), stream.size(), tokens.size(), certain_tokens, undetermined_words);
     for (int i = 0; i < BCP_COUNTERS; i++)
       $display("model:   %-18s %0d%s", bcp_counter_name(i), counter[i], bcp_note(!counter_known[i], "free"));
     foreach (tokens[i]) begin
@@ -1022,6 +1069,10 @@ class bcp_case;
     end
     model.set_run(offered, 100, 101 + stop_offset);
     model.predict();
+    if (model.undetermined_words != 0) begin
+      $display("case %s: %0d words near the range limit", name, model.undetermined_words);
+      mismatches++;
+    end
 
     if (model.tokens.size() != expected_words.size()) begin
       $display("case %s: %0d tokens, expected %0d", name, model.tokens.size(), expected_words.size());

@@ -83,9 +83,9 @@ class bcp_scoreboard;
   int unsigned mark_words;
   logic [31:0] counter_value[BCP_COUNTERS];
 
-  protected longint unsigned waits[24];
-  protected longint unsigned waits_at[longint unsigned];
-  protected longint unsigned waits_at_stop[24];
+  protected longint unsigned leave_at[longint unsigned];
+  protected longint unsigned held_key[24];
+  protected bit   holding[24];
   protected bit   watching;
   protected bit   servicing;
   protected bit   service_stopped;
@@ -97,6 +97,7 @@ class bcp_scoreboard;
   function new(bcp_env env);
     this.env = env;
     model = new();
+    model.trace = $test$plusargs("MODEL_TRACE");
     settings = new();
     hist = new(env);
   endfunction
@@ -182,12 +183,12 @@ class bcp_scoreboard;
     max_unread = 0;
     full_seen = 0;
     env.start_run();
-    foreach (waits[lane]) waits[lane] = 0;
-    waits_at.delete();
+    foreach (holding[lane]) holding[lane] = 0;
+    leave_at.delete();
     if (!watching) begin
       watching = 1;
       fork
-        watch_waits();
+        watch_lanes();
       join_none
     end
     servicing = 1;
@@ -203,9 +204,11 @@ class bcp_scoreboard;
     wait (service_stopped);
   endtask
 
-  // The link timer holds while a word waits, which the transfers alone do not
-  // show, so waits are counted per lane.
-  protected task watch_waits();
+  // The transfers alone do not show how long a word waited in its input
+  // register, which holds the link timer and sets the run clock it is checked
+  // against. A lane's tready is high once that word leaves, so the first such
+  // cycle after a transfer is recorded.
+  protected task watch_lanes();
     forever begin
       logic [BCP_LANES-1:0] valid;
       logic [BCP_LANES-1:0] ready;
@@ -215,20 +218,21 @@ class bcp_scoreboard;
       ready = env.bus.cb.tready;
       cycle = bcp_cycle();
       for (int lane = 0; lane < BCP_LANES; lane++) begin
-        if (valid[lane] && ready[lane]) waits_at[cycle * 32 + lane] = waits[lane];
-        if (valid[lane] && !ready[lane]) waits[lane]++;
+        if (holding[lane] && ready[lane]) begin
+          leave_at[held_key[lane]] = cycle;
+          holding[lane] = 0;
+        end
+        if (valid[lane] && ready[lane]) begin
+          held_key[lane] = cycle * 32 + lane;
+          holding[lane] = 1;
+        end
       end
     end
   endtask
 
-  function void note_stop();
-    waits_at_stop = waits;
-  endfunction
-
   // RUN = 0, then DONE, then the last words
   task finish_run(longint unsigned max_cycles = 400_000);
     env.stop_run();
-    note_stop();
     env.wait_done(max_cycles);
     finish_drained();
   endtask
@@ -301,13 +305,15 @@ class bcp_scoreboard;
     end
     settings.apply(model);
     model.set_run(run.xfers, run.start_cycle, run.stop_cycle);
-    model.waits_at = waits_at;
-    model.waits_at_stop = waits_at_stop;
+    model.leave_at = leave_at;
     model.predict();
     hist.predict(model);
     if (model.ambiguous_timeouts != 0)
       error($sformatf("%0d kept words came where a timeout may or may not have happened; the stimulus is ambiguous",
                       model.ambiguous_timeouts));
+    if (model.undetermined_words != 0)
+      error($sformatf("%0d words lay so near the range limit that either verdict is allowed; the stimulus is ambiguous",
+                      model.undetermined_words));
     take_beats();
     if (unread.size() != 0) error($sformatf("%0d list words written after LIST_HEAD", unread.size()));
     compare_list();

@@ -259,7 +259,6 @@ class bcp_test_calib_apb_running extends bcp_release_test;
     sb.paused = 1;
     env.wait_cycles(3_000);
     env.stop_run();
-    sb.note_stop();
     expect_state(`BCP_STATE_DRAINING);
     refuse_accesses("draining");
     expect_state(`BCP_STATE_DRAINING);
@@ -382,7 +381,6 @@ class bcp_test_gate_drain extends bcp_release_test;
 
     env.stop_run();
     stop = env.apb.last_cycle;
-    sb.note_stop();
     env.gate.set_level(stop + 1, 0, 1'b1);
     env.gate.set_level(stop + 4, 2, 1'b1);
     env.gate.set_level(stop + 9, 0, 1'b0);
