@@ -313,10 +313,11 @@ class bcp_test_hist_same_word extends bcp_hist_test;
 endclass
 
 // Pairs to two words spaced by less than a slow B response, so increments
-// meet words whose write is still unanswered.
+// meet words whose write is still unanswered and take its data.
 class bcp_test_hist_write_pending extends bcp_hist_test;
   int unsigned reads_after_b;
   int unsigned reads;
+  int unsigned writes_behind;
 
   function new(bcp_env env);
     super.new(env, "hist_write_pending");
@@ -339,8 +340,14 @@ class bcp_test_hist_write_pending extends bcp_hist_test;
       if (env.dram.vif.bvalid && env.dram.vif.cb.bready && env.dram.vif.bid == `BCP_ID_HIST &&
           pending.size() != 0)
         answered[pending.pop_front()] = cycle;
-      if (env.dram.vif.cb.awvalid && env.dram.vif.awready && env.dram.vif.cb.awid == `BCP_ID_HIST)
+      if (env.dram.vif.cb.awvalid && env.dram.vif.awready && env.dram.vif.cb.awid == `BCP_ID_HIST) begin
+        foreach (pending[i])
+          if (pending[i] == 64'(env.dram.vif.cb.awaddr)) begin
+            writes_behind++;
+            break;
+          end
         pending.push_back(64'(env.dram.vif.cb.awaddr));
+      end
       if (env.dram.vif.cb.arvalid && env.dram.vif.arready) begin
         longint unsigned addr;
         addr = 64'(env.dram.vif.cb.araddr);
@@ -365,9 +372,9 @@ class bcp_test_hist_write_pending extends bcp_hist_test;
     play_case(train, 0);
     if (env.dram.hazard_reads != 0)
       bcp_error(name, $sformatf("%0d reads overtook a pending write", env.dram.hazard_reads));
-    bcp_info(name, $sformatf("%0d reads, %0d within 8 cycles of the B response of their word",
-                             reads, reads_after_b));
-    if (reads_after_b == 0) bcp_error(name, "no read waited for the B response of its word");
+    bcp_info(name, $sformatf("%0d reads, %0d within 8 cycles of the B response of their word, %0d writes behind an unanswered one",
+                             reads, reads_after_b, writes_behind));
+    if (writes_behind == 0) bcp_error(name, "no increment took the data of an unanswered write");
   endtask
 endclass
 

@@ -634,7 +634,6 @@ class bcp_test_run_control extends bcp_scored_test;
     sb.paused = 1;
     env.wait_cycles(3_000);
     env.stop_run();
-    sb.note_stop();
     expect_state(`BCP_STATE_DRAINING, 0);
     env.write_expect(BCP_REG_RUN, 32'd1, 1);
     expect_state(`BCP_STATE_DRAINING, 0);
@@ -687,7 +686,6 @@ class bcp_test_ring_full_drain extends bcp_scored_test;
     sb.paused = 1;
     env.wait_cycle(now + 12_064);
     env.stop_run();
-    sb.note_stop();
     env.wait_cycles(2_000);
     env.read_expect(BCP_REG_STATUS, {29'd0, 1'b0, `BCP_STATE_DRAINING}, 32'h7);
     sb.paused = 0;
@@ -878,12 +876,13 @@ class bcp_test_link_timeout_limit extends bcp_scored_test;
   endtask
 endclass
 
-// DR-20: under KILL_MULTIPLES, good pairs 40 ms apart. Heartbeat times jump
-// 16,000 ticks a word, so the 40 ms pass in a few hundred cycles.
+// DR-20: under KILL_MULTIPLES, good pairs 40 ms apart. A word far ahead of
+// the run clock is a range error, so the heartbeats keep to the clock, one
+// every 2,000 cycles, and the 40 ms pass in simulated time.
 class bcp_test_opener_gap_40ms extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "opener_gap_40ms");
-    cycle_budget = 65_000;
+    cycle_budget = 8_000_000;
   endfunction
 
   task body();
@@ -892,8 +891,8 @@ class bcp_test_opener_gap_40ms extends bcp_scored_test;
     longint unsigned offset;
     int unsigned steps;
 
-    // 160 steps of 16,000 ticks make the 40 ms
-    if (!$value$plusargs("GAP_STEPS=%d", steps)) steps = 160;
+    // 1,280 steps of 2,000 ticks make the 40 ms
+    if (!$value$plusargs("GAP_STEPS=%d", steps)) steps = 1280;
     gap = new("opener_gap_40ms");
     gap.settings["MODULE_EN"] = "001001";
     gap.settings["POLICY"] = "1";
@@ -910,8 +909,8 @@ class bcp_test_opener_gap_40ms extends bcp_scored_test;
       gap.add_single(offset, 12, 50'(pair_time + 50 + pair), pair, 450 + pair);
       gap.add_expected_event(bcp_pair_word(0, pair, 12 * 256 + pair, 50 + pair, 400 + pair, 450 + pair));
       for (int step = 0; step < steps; step++) begin
-        coarse += 16_000;
-        offset += 2;
+        coarse += 2_000;
+        offset += 2_000;
         gap.add_heartbeat(offset, 0, 50'(coarse << 10));
         gap.add_heartbeat(offset, 12, 50'(coarse << 10));
       end
