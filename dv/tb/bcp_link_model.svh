@@ -28,6 +28,7 @@ class bcp_link_model;
   int unsigned disorder_percent = 100;
   int unsigned heartbeat_period = 16;
   bit heartbeat_always = 1;
+  bit heartbeats_on = 1;
   longint unsigned heartbeat_margin = 0;
   longint unsigned time_base = 0;
   bit idle_noise = 1;
@@ -206,7 +207,7 @@ class bcp_link_model;
       end
 
       if (busy && !heartbeat_always) last_heartbeat_cycle = cycle;
-      if (!dead && (!heartbeat_started || cycle - last_heartbeat_cycle >= 64'(heartbeat_period))) begin
+      if (heartbeats_on && !dead && (!heartbeat_started || cycle - last_heartbeat_cycle >= 64'(heartbeat_period))) begin
         heartbeat_started = 1;
         last_heartbeat_cycle = cycle;
         if (!produce(bcp_heartbeat_word(promise(horizon) + offset))) lost_heartbeats++;

@@ -31,6 +31,7 @@ package bcp_tb_pkg;
   `include "../tests/bcp_tests.svh"
   `include "../tests/bcp_release_tests.svh"
   `include "../tests/bcp_hist_tests.svh"
+  `include "../tests/bcp_closure_tests.svh"
   `include "bcp_tests.svh"
 
 endpackage
