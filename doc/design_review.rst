@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design by reviewers who had not written
 it. They worked concrete cases through it and reported only faults they could
-show with a failing case. A second reading of the plan added DR-16 to DR-20.
+show with a failing case. A second reading of the plan added DR-16 to DR-20,
+and the area and timing closure added DR-21 to DR-26.
 Each row gives the failing case, its severity, the fix taken into the
 specification and the test or run that covers it. Tests named without a bench
 are top-level tests of ``dv/tests/tests.list``.
@@ -164,3 +165,63 @@ are top-level tests of ``dv/tests/tests.list``.
      - Each last-opener time has a valid bit, cleared once the stream bound
        passes that time plus W.
      - ``opener_gap_40ms``, coincidence ``gap_40ms``
+   * - DR-21
+     - With the recent-singles buffer stored once, an opener decided two pairs
+       in one cycle. Had its slot been freed at the decision, the single written
+       into it in the next cycle would have been emitted as the opener's second
+       partner. A delayed opener removed at its decision had the same hazard.
+     - high
+     - A slot is freed only when no window pointer and no pending result names
+       it, and a delayed opener's fields are copied into its result at the
+       decision.
+     - ``followers_backpressure``
+   * - DR-22
+     - An increment forwarded from a write still awaiting B and wrote its own
+       result behind it. A memory that committed the second write before the
+       first kept the older value and lost a count, and a third increment
+       forwarding from the older entry wrote the same value again.
+     - high
+     - Writes with one AWID to one address are committed in issue order, in
+       the specification and in the DRAM model. An increment forwards from the
+       youngest entry for its word, and an entry keeps its data until a
+       forward that matched it has taken it, even when its B arrives in that
+       cycle.
+     - ``hist_hot_word``, ``hist_write_pending``
+   * - DR-23
+     - While the merge stalled on a silent lane, heartbeats raised a lane bound
+       146,456 LSB above a stored single. Its 18-bit time was then rebuilt
+       262,144 LSB late, and it left 4 us late and out of order.
+     - high
+     - The rewritten lane keeps the span rule. B never rises more than 131,071
+       LSB above the earliest stored entry, and a word that would raise it
+       further waits on the link.
+     - ``merge_stall_2us``, ``merge_stall_two_entries``, ``merge_stall_10us``
+   * - DR-24
+     - Recounted unit by unit, the first closure limits did not hold. The latch
+       plane table saves about 0.09 mm2 at most, forwarding adds write-table
+       data to the histogrammer, some cuts had no mechanism, and the limits
+       summed to 1.91 mm2, not 1.90.
+     - high
+     - Each unit has a limit with a mechanism: ingress 30,000 um2 a lane, merge
+       0.24 mm2, calibration 0.11, coincidence 0.29, LOR binning 0.18,
+       histogrammer 0.18, list writer 0.05, AXI 0.04, registers 0.10 and top
+       glue 0.02, 1.93 mm2 in all.
+     - ``make synth``, which prints each unit against its limit
+   * - DR-25
+     - A module whose counter ran 40 ms ahead seeded its own lane and passed
+       its own range check. Modulo 2^32 it looked 25.5 ms behind, so the merge
+       released it first and held the other 23 lanes for 25 ms, losing about
+       1.2 M singles.
+     - high
+     - Every single and heartbeat is checked against the run clock, which is
+       seeded from the first word of the run and advances 1,024 LSB a cycle.
+       Such a module's words are range errors, counted as dropped and flagged.
+     - ``far_modules``, ``run_clock_seed``
+   * - DR-26
+     - With 26-bit merge times, a single entering 2^24 LSB ahead of the run
+       clock and another entering 2^24 LSB behind it differ by 2^25 LSB, which
+       is ambiguous modulo 2^26. Lanes that hold the merge until they time out
+       stretch the spread further.
+     - high
+     - The merge compares 27-bit times.
+     - ``make formal`` (merge ordering), ``run_clock_spread``
