@@ -8,9 +8,17 @@ BENCH_BINARY_coinc = $(BUILD_DIR)/unit_coinc/Vtb_coinc
 BENCH_BINARY_hist = $(BUILD_DIR)/unit_hist/Vtb_hist
 BENCH_BINARY_common = $(BUILD_DIR)/common/$(TEST)/Vtb
 
+# COVERAGE_FILE names the coverage data of one run
+COVERAGE_FILE ?=
+
 # every bench starts from random initial state
 RUN_FLAGS = +TEST=$(TEST) +SEED=$(SEED) +name=$(TEST) +seed=$(SEED) \
-	+verilator+seed+$(SEED) +verilator+rand+reset+2
+	+verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	$(if $(COVERAGE_FILE),+verilator+coverage+file+$(COVERAGE_FILE))
+
+# the unit benches build under BUILD_DIR too, so that a coverage build keeps
+# its own binaries
+UNIT_MAKE = $(MAKE) -s BUILD_DIR=$(abspath $(BUILD_DIR))/$(1) COVERAGE_FLAGS="$(COVERAGE_FLAGS)" -C dv/unit/$(2) build
 
 .PHONY: test ci mutants run-one build-common build-coinc build-hist
 test:
@@ -23,7 +31,7 @@ mutants:
 	@python3 scripts/mutants.py run $(UNITS)
 
 build-common:
-	@$(MAKE) -s -C dv/unit/common build
+	@$(call UNIT_MAKE,common,common)
 
 # run-one expects its bench built, which `make test` does first
 run-one:
@@ -31,7 +39,7 @@ run-one:
 	@$(BENCH_BINARY_$(BENCH)) $(RUN_FLAGS)
 
 build-coinc:
-	@$(MAKE) -s -C dv/unit/coinc build
+	@$(call UNIT_MAKE,unit_coinc,coinc)
 
 build-hist:
-	@$(MAKE) -s -C dv/unit/hist build
+	@$(call UNIT_MAKE,unit_hist,hist)

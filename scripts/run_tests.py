@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
-"""Run the test list, or the whole CI set, and print `N passed, N failed`.
+"""Run the test list, the coverage set or the whole CI set, and print `N passed, N failed`.
 
-  run_tests.py tests [--test NAME --seed N]   tests of dv/tests/tests.list
-  run_tests.py ci                             lint, elab, tests and mutants
+  run_tests.py tests [--test NAME --seed N --bench B]   tests of dv/tests/tests.list
+  run_tests.py coverage                                 the list on the coverage build, then the report
+  run_tests.py ci                                       lint, elab, formal, tests with coverage, mutants
+
+Every run keeps its full output in build/logs/<bench>-<test>-<seed>.log
+(build/coverage/logs/ for coverage runs).
 """
 
 import argparse
@@ -16,7 +20,13 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TEST_LIST = os.path.join(ROOT, "dv", "tests", "tests.list")
 KNOWN_ISSUES = os.path.join(ROOT, "dv", "tests", "known_issues.list")
 MUTANT_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.list")
+EXCLUSIONS = os.path.join("dv", "coverage", "exclusions.tsv")
+BUILD = "build"
+COVERAGE_BUILD = os.path.join("build", "coverage")
+COVERAGE_FLAGS = "--coverage-line --coverage-user"
 TEST_TIMEOUT = 900
+# a coverage build runs slower, and stress48 is close to the plain limit
+COVERAGE_TIMEOUT = 1500
 
 
 def read_rows(path):
@@ -47,40 +57,120 @@ def make(*targets, timeout=None):
     return code, output, time.time() - started
 
 
-def run_test(row):
-    bench, test, seed = row[:3]
-    code, output, seconds = make(
-        "run-one", f"BENCH={bench}", f"TEST={test}", f"SEED={seed}", timeout=TEST_TIMEOUT
-    )
+class Bench:
+    """Where a set of runs builds, logs and keeps its coverage data."""
+
+    def __init__(self, coverage):
+        self.coverage = coverage
+        self.build = COVERAGE_BUILD if coverage else BUILD
+        self.logs = os.path.join(ROOT, self.build, "logs")
+        self.data = os.path.join(ROOT, self.build, "data")
+        self.timeout = COVERAGE_TIMEOUT if coverage else TEST_TIMEOUT
+
+    def variables(self):
+        settings = [f"BUILD_DIR={self.build}"]
+        if self.coverage:
+            settings.append(f"COVERAGE_FLAGS={COVERAGE_FLAGS}")
+        return settings
+
+    def log_path(self, row):
+        return os.path.join(self.logs, "-".join(row[:3]) + ".log")
+
+    def data_path(self, row):
+        return os.path.join(self.data, "-".join(row[:3]) + ".dat")
+
+
+def run_test(bench, row):
+    name, test, seed = row[:3]
+    settings = bench.variables() + [f"BENCH={name}", f"TEST={test}", f"SEED={seed}"]
+    if bench.coverage:
+        if os.path.exists(bench.data_path(row)):
+            os.remove(bench.data_path(row))
+        settings.append(f"COVERAGE_FILE={bench.data_path(row)}")
+    code, output, seconds = make("run-one", *settings, timeout=bench.timeout)
+    with open(bench.log_path(row), "w") as handle:
+        handle.write(output)
     passed = code == 0 and f"TEST {test} PASSED" in output
     return row, passed, output, seconds
 
 
-def run_tests(rows, known):
+def target_lines(output):
+    return [line for line in output.splitlines() if line.startswith("TARGET")]
+
+
+def run_tests(bench, rows, known, full_output):
+    os.makedirs(bench.logs, exist_ok=True)
+    os.makedirs(bench.data, exist_ok=True)
     results = []
-    for bench in sorted({row[0] for row in rows}):
-        code, output, seconds = make(f"build-{bench}")
+    for name in sorted({row[0] for row in rows}):
+        code, output, seconds = make(f"build-{name}", *bench.variables())
         if code != 0:
             print(output[-4000:])
-            print(f"FAIL build-{bench} ({seconds:.0f} s)")
+            print(f"FAIL build-{name} ({seconds:.0f} s)")
             for row in rows:
-                if row[0] == bench:
+                if row[0] == name:
                     results.append((row, False))
-            rows = [row for row in rows if row[0] != bench]
+            rows = [row for row in rows if row[0] != name]
         else:
-            print(f"built {bench} ({seconds:.0f} s)")
+            print(f"built {name} ({seconds:.0f} s)")
     jobs = max(1, os.cpu_count() or 1)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, passed, output, seconds in pool.map(run_test, rows):
-            name = " ".join(row[:3])
+        runs = pool.map(lambda row: run_test(bench, row), rows)
+        for row, passed, output, seconds in runs:
+            label = " ".join(row[:3])
+            if full_output:
+                print(output, end="" if output.endswith("\n") else "\n")
             if passed:
-                print(f"PASS {name} ({seconds:.0f} s)")
+                print(f"PASS {label} ({seconds:.0f} s)")
             else:
-                tail = "\n".join(output.strip().splitlines()[-15:])
-                label = "KNOWN" if tuple(row[:3]) in known else "FAIL"
-                print(f"{label} {name} ({seconds:.0f} s)\n{tail}")
+                if not full_output:
+                    print("\n".join(output.strip().splitlines()[-15:]))
+                status = "KNOWN" if tuple(row[:3]) in known else "FAIL"
+                print(f"{status} {label} ({seconds:.0f} s), log {os.path.relpath(bench.log_path(row), ROOT)}")
+            if not full_output:
+                for line in target_lines(output):
+                    print(f"  {line}")
             results.append((row, passed))
     return results
+
+
+def coverage_report(bench, rows):
+    """Merge the data files of the runs and check the figures; True when it passes."""
+    files = [bench.data_path(row) for row in rows if os.path.exists(bench.data_path(row))]
+    missing = [" ".join(row[:3]) for row in rows if not os.path.exists(bench.data_path(row))]
+    for label in missing:
+        print(f"coverage: no data from {label}")
+    if not files:
+        print("coverage: no data files")
+        return False
+    merged = os.path.join(ROOT, bench.build, "merged.dat")
+    merge = subprocess.run(
+        ["verilator_coverage", "--write", merged, *files],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+    )
+    if merge.returncode != 0:
+        print(merge.stdout + merge.stderr)
+        print("coverage: verilator_coverage could not merge the data")
+        return False
+    report = subprocess.run(
+        [
+            sys.executable,
+            os.path.join(ROOT, "scripts", "coverage_report.py"),
+            "--data",
+            merged,
+            "--exclusions",
+            EXCLUSIONS,
+            "--annotate",
+            os.path.join(bench.build, "annotate"),
+        ],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+    )
+    print(report.stdout + report.stderr, end="")
+    return report.returncode == 0 and not missing
 
 
 def summary(results, known, extra_passed=0, extra_failed=0):
@@ -95,7 +185,7 @@ def summary(results, known, extra_passed=0, extra_failed=0):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("mode", choices=["tests", "ci"])
+    parser.add_argument("mode", choices=["tests", "coverage", "ci"])
     parser.add_argument("--test")
     parser.add_argument("--seed")
     parser.add_argument("--bench")
@@ -115,17 +205,35 @@ def main():
         sys.exit("run_tests: no tests")
 
     checks_passed = checks_failed = 0
+    stages = []
+
+    def record(stage, ok, seconds):
+        nonlocal checks_passed, checks_failed
+        checks_passed += ok
+        checks_failed += not ok
+        stages.append((stage, seconds))
+
     if args.mode == "ci":
         for target in ["lint", "elab", "formal"]:
             code, output, seconds = make(target)
             print(output[-4000:] if code else "", end="")
             print(f"{'PASS' if code == 0 else 'FAIL'} make {target} ({seconds:.0f} s)")
-            checks_passed += code == 0
-            checks_failed += code != 0
+            record(f"make {target}", code == 0, seconds)
 
-    results = run_tests(rows, known)
+    # CI runs the tests once on the coverage build, which serves both checks
+    bench = Bench(coverage=args.mode != "tests")
+    started = time.time()
+    results = run_tests(bench, rows, known, full_output=args.mode == "tests" and args.test is not None)
+    stages.append(("tests", time.time() - started))
+
+    if args.mode != "tests":
+        started = time.time()
+        ok = coverage_report(bench, rows)
+        print(f"{'PASS' if ok else 'FAIL'} coverage ({time.time() - started:.0f} s)")
+        record("coverage report", ok, time.time() - started)
 
     if args.mode == "ci":
+        started = time.time()
         units = [row[0] for row in read_rows(MUTANT_UNITS)]
         if units:
             result = subprocess.run(
@@ -144,6 +252,9 @@ def main():
                         checks_failed += 1
             if result.returncode != 0 and "killed" not in result.stdout:
                 checks_failed += 1
+        stages.append(("mutants", time.time() - started))
+        for stage, seconds in stages:
+            print(f"stage {stage}: {seconds / 60:.1f} min")
 
     return summary(results, known, checks_passed, checks_failed)
 
