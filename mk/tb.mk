@@ -5,8 +5,8 @@ RTL_LIST ?= rtl/bcp.f
 
 TB_DIR ?= $(BUILD_DIR)/tb
 TB_RTL_LIST ?= $(RTL_LIST)
-TB_SOURCES := dv/tb/bcp_tb_if.sv dv/tb/bcp_tb_pkg.sv $(sort $(wildcard dv/checkers/*.sv)) \
-	dv/tb/bcp_tb_top.sv
+TB_SOURCES := dv/tb/bcp_tb_if.sv dv/tb/bcp_monitor_pkg.sv dv/tb/bcp_tb_pkg.sv \
+	$(sort $(wildcard dv/checkers/*.sv)) dv/tb/bcp_coverage.sv dv/tb/bcp_tb_top.sv
 TB_RTL_FILES := $(filter-out +% -%,$(file <$(TB_RTL_LIST)))
 TB_DEPS := $(TB_SOURCES) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(TB_RTL_LIST) $(TB_RTL_FILES) $(wildcard rtl/*.vh)
 

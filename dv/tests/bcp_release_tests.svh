@@ -1556,6 +1556,7 @@ class bcp_test_stress48 extends bcp_release_test;
     real aggregate;
     int unsigned lost;
     int unsigned increments;
+    longint unsigned stalls;
 
     random_calibration_narrow();
     sb.settings.e_lo = 1566;
@@ -1571,10 +1572,12 @@ class bcp_test_stress48 extends bcp_release_test;
     sb.load_settings();
     lost_before = link_losses();
     first_beat = env.dram.beats.size();
+    stalls = bcp_monitor_pkg::coinc_stall_cycles;
 
     light_start();
     traffic(target_singles, 1);
     light_finish();
+    stalls = bcp_monitor_pkg::coinc_stall_cycles - stalls;
     env.read_reg(BCP_REG_DROP_STATUS, drop_status, slverr);
     lost = link_losses() - lost_before;
     check_counters("correlated", lost);
@@ -1602,8 +1605,9 @@ class bcp_test_stress48 extends bcp_release_test;
     target("(b) histogram increments", offered >= 8.0e6 && sustained >= 8.0e6,
            $sformatf("offered %0.2f M/s, sustained %0.2f M/s, target 8 M/s", offered * 1.0e-6,
                      sustained * 1.0e-6));
-    $display("TARGET (b) coincidence stall cycles: not measured, the ports do not show when an event word waits; largest link buffer fill %0d of %0d",
-             largest_fill(), env.links[0].depth);
+    target("(b) coincidence stall cycles", stalls == 0,
+           $sformatf("%0d cycles with an event word held by the LOR and histogram path, target 0; largest link buffer fill %0d of %0d",
+                     stalls, largest_fill(), env.links[0].depth));
   endtask
 
   // lone singles only, with neither list nor histogram, for the delayed
