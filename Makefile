@@ -19,5 +19,6 @@ include mk/lint.mk
 include mk/elab.mk
 include mk/tb.mk
 include mk/test.mk
+include mk/coverage.mk
 include mk/formal.mk
 include mk/synth.mk

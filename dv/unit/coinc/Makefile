@@ -13,7 +13,7 @@ SOURCES := $(addprefix $(ROOT)/rtl/,bcp_sync2.v bcp_fifo.v bcp_ram_2p.v \
 
 VERILATOR_FLAGS := --binary --timing --assert -j 0 --quiet-stats --timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-	-I$(ROOT)/rtl --top-module tb_coinc
+	-I$(ROOT)/rtl --top-module tb_coinc $(COVERAGE_FLAGS)
 
 .PHONY: build run
 build: $(BUILD_DIR)/Vtb_coinc

@@ -7,7 +7,7 @@ SEEDS ?= 1 2 3
 SRAM_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 
 VERILATOR_FLAGS := --binary --timing --assert --quiet -j 0 \
-	--timescale 1ns/1ps --x-assign unique --x-initial unique -I$(ROOT)/rtl
+	--timescale 1ns/1ps --x-assign unique --x-initial unique -I$(ROOT)/rtl $(COVERAGE_FLAGS)
 
 # The macro configurations run the wrappers on the PDK functional models to
 # check the address and bit mask mapping.

@@ -15,7 +15,7 @@ SOURCES := $(addprefix $(ROOT)/rtl/,bcp_fifo.v bcp_latch_rf.v bcp_hist_lane.v bc
 
 VERILATOR_FLAGS := --binary --timing --assert -j 0 --quiet-stats --timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-	-I$(ROOT)/rtl --top-module tb_hist
+	-I$(ROOT)/rtl --top-module tb_hist $(COVERAGE_FLAGS)
 
 .PHONY: build run all
 build: $(BUILD_DIR)/Vtb_hist
