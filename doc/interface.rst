@@ -1112,10 +1112,9 @@ the histogram write slave ``s_hist_awvalid``, ``s_hist_awready``,
 ``bus_error_read``; and ``idle`` (no write awaiting W data).
 
 ``bcp_regs``: ``clk``, ``rst_n``, the ``s_apb_*`` slave, ``run_state[1:0]``,
-``lane_run_state[47:0]`` (lane i at bits 2i+1..2i), ``unit_run_state[13:0]``
-(merge, calibration, coincidence, LOR binning, histogrammer, list writer and
-AXI arbiter, in that order from bit 0, two bits each), all registered copies of
-the run state,
+``lane_run_state[47:0]`` (lane i at bits 2i+1..2i), ``unit_run_state[11:0]``
+(merge, calibration, coincidence, LOR binning, histogrammer and list writer, in
+that order from bit 0, two bits each), all registered copies of the run state,
 ``us_tick``, every configuration field by its register name in lower case
 (``list_en``, ``hist_en``, ``delay_mode``, ``module_en[23:0]``,
 ``link_timeout[6:0]``, ``coinc_win[10:0]``, ``delay_ofs[7:0]``,

@@ -70,14 +70,13 @@
 `define BCP_STATE_DRAINING 2'd2
 
 // registered run-state copies, two bits each in unit_run_state
-`define BCP_UNIT_COPIES 7
+`define BCP_UNIT_COPIES 6
 `define BCP_COPY_MERGE 0
 `define BCP_COPY_CALIB 1
 `define BCP_COPY_COINC 2
 `define BCP_COPY_LOR 3
 `define BCP_COPY_HIST 4
 `define BCP_COPY_LIST 5
-`define BCP_COPY_AXI 6
 
 // policy
 `define BCP_POLICY_W 2

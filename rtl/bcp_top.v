@@ -66,172 +66,174 @@ module bcp_top (
   localparam STATE_W = `BCP_RUN_STATE_W;
 
   // run control and configuration
-  wire    [             STATE_W-1:0] run_state;
-  wire                               us_tick;
-  wire                               list_en;
-  wire    [               LANES-1:0] module_en;
-  wire    [      `BCP_TIMEOUT_W-1:0] link_timeout;
-  wire    [          `BCP_WIN_W-1:0] coinc_win;
-  wire    [    `BCP_DELAY_OFS_W-1:0] delay_ofs;
-  wire    [       `BCP_POLICY_W-1:0] policy;
-  wire    [          `BCP_SEP_W-1:0] min_mod_sep;
-  wire    [              ADDR_W-1:0] list_base;
-  wire    [              ADDR_W-1:0] list_size;
-  wire    [              ADDR_W-1:0] list_tail;
-  wire                               apb_ready;
-  wire                               apb_error;
+  wire    [                 STATE_W-1:0] run_state;
+  wire    [           LANES*STATE_W-1:0] lane_run_state;
+  wire    [`BCP_UNIT_COPIES*STATE_W-1:0] unit_run_state;
+  wire                                   us_tick;
+  wire                                   list_en;
+  wire    [                   LANES-1:0] module_en;
+  wire    [          `BCP_TIMEOUT_W-1:0] link_timeout;
+  wire    [              `BCP_WIN_W-1:0] coinc_win;
+  wire    [        `BCP_DELAY_OFS_W-1:0] delay_ofs;
+  wire    [           `BCP_POLICY_W-1:0] policy;
+  wire    [              `BCP_SEP_W-1:0] min_mod_sep;
+  wire    [                  ADDR_W-1:0] list_base;
+  wire    [                  ADDR_W-1:0] list_size;
+  wire    [                  ADDR_W-1:0] list_tail;
+  wire                                   apb_ready;
+  wire                                   apb_error;
 
-  wire                               hist_en;
-  wire                               delay_mode;
-  wire    [       `BCP_ENERGY_W-1:0] e_lo;
-  wire    [       `BCP_ENERGY_W-1:0] e_hi;
-  wire    [              ADDR_W-1:0] hist_base;
-  wire    [       `BCP_RADIAL_W-1:0] radial_bins;
-  wire    [     `BCP_TOF_BINS_W-1:0] tof_bins;
-  wire    [    `BCP_TOF_BIN_W_W-1:0] tof_bin_w;
-  wire    [       `BCP_PLANES_W-1:0] num_planes;
+  wire                                   hist_en;
+  wire                                   delay_mode;
+  wire    [           `BCP_ENERGY_W-1:0] e_lo;
+  wire    [           `BCP_ENERGY_W-1:0] e_hi;
+  wire    [                  ADDR_W-1:0] hist_base;
+  wire    [           `BCP_RADIAL_W-1:0] radial_bins;
+  wire    [         `BCP_TOF_BINS_W-1:0] tof_bins;
+  wire    [        `BCP_TOF_BIN_W_W-1:0] tof_bin_w;
+  wire    [           `BCP_PLANES_W-1:0] num_planes;
 
   // the list level interrupt is raised inside the register block
   /* verilator lint_off UNUSEDSIGNAL */
   (* maybe_unused *)
-  wire    [              ADDR_W-1:0] list_irq_level;
+  wire    [                  ADDR_W-1:0] list_irq_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // table ports
-  wire                               cal_request;
-  wire                               cal_write;
-  wire    [        `BCP_GXTAL_W-1:0] cal_addr;
-  wire    [     `BCP_CAL_DATA_W-1:0] cal_wdata;
-  wire                               cal_done;
-  wire    [     `BCP_CAL_DATA_W-1:0] cal_rdata;
-  wire                               lut_request;
-  wire                               lut_write;
-  wire    [     `BCP_LUT_ADDR_W-1:0] lut_addr;
-  wire    [     `BCP_LUT_DATA_W-1:0] lut_wdata;
-  wire                               lut_done;
-  wire    [     `BCP_LUT_DATA_W-1:0] lut_rdata;
+  wire                                   cal_request;
+  wire                                   cal_write;
+  wire    [            `BCP_GXTAL_W-1:0] cal_addr;
+  wire    [         `BCP_CAL_DATA_W-1:0] cal_wdata;
+  wire                                   cal_done;
+  wire    [         `BCP_CAL_DATA_W-1:0] cal_rdata;
+  wire                                   lut_request;
+  wire                                   lut_write;
+  wire    [         `BCP_LUT_ADDR_W-1:0] lut_addr;
+  wire    [         `BCP_LUT_DATA_W-1:0] lut_wdata;
+  wire                                   lut_done;
+  wire    [         `BCP_LUT_DATA_W-1:0] lut_rdata;
 
   // lanes
-  wire    [               LANES-1:0] lane_tready;
-  wire    [               LANES-1:0] lane_valid;
-  wire    [LANES*MERGE_SINGLE_W-1:0] lane_single;
-  wire    [               LANES-1:0] lane_ready;
-  wire    [  LANES*MERGE_TIME_W-1:0] lane_bound;
-  wire    [               LANES-1:0] lane_bound_valid;
-  wire    [               LANES-1:0] lane_closed;
-  wire    [               LANES-1:0] seed_request;
-  wire    [   LANES*SEED_TIME_W-1:0] seed_time;
-  wire    [               LANES-1:0] single_in;
-  wire    [               LANES-1:0] drop;
-  wire    [               LANES-1:0] overflow;
-  wire    [               LANES-1:0] timeout;
-  wire    [               LANES-1:0] link_error;
+  wire    [                   LANES-1:0] lane_tready;
+  wire    [                   LANES-1:0] lane_valid;
+  wire    [    LANES*MERGE_SINGLE_W-1:0] lane_single;
+  wire    [                   LANES-1:0] lane_ready;
+  wire    [      LANES*MERGE_TIME_W-1:0] lane_bound;
+  wire    [                   LANES-1:0] lane_bound_valid;
+  wire    [                   LANES-1:0] lane_closed;
+  wire    [                   LANES-1:0] seed_request;
+  wire    [       LANES*SEED_TIME_W-1:0] seed_time;
+  wire    [                   LANES-1:0] single_in;
+  wire    [                   LANES-1:0] drop;
+  wire    [                   LANES-1:0] overflow;
+  wire    [                   LANES-1:0] timeout;
+  wire    [                   LANES-1:0] link_error;
 
   // merged stream
-  wire                               root_valid;
-  wire    [            SINGLE_W-1:0] root_single;
-  wire                               root_ready;
-  wire    [              TIME_W-1:0] root_bound;
-  wire                               root_bound_valid;
-  wire                               root_closed;
+  wire                                   root_valid;
+  wire    [                SINGLE_W-1:0] root_single;
+  wire                                   root_ready;
+  wire    [                  TIME_W-1:0] root_bound;
+  wire                                   root_bound_valid;
+  wire                                   root_closed;
 
   // calibrated stream
-  wire                               calib_valid;
-  wire    [            SINGLE_W-1:0] calib_single;
-  wire                               calib_ready;
-  wire    [              TIME_W-1:0] calib_bound;
-  wire                               calib_bound_valid;
-  wire                               calib_closed;
-  wire                               accepted;
-  wire                               rejected;
-  wire                               resort_drop;
+  wire                                   calib_valid;
+  wire    [                SINGLE_W-1:0] calib_single;
+  wire                                   calib_ready;
+  wire    [                  TIME_W-1:0] calib_bound;
+  wire                                   calib_bound_valid;
+  wire                                   calib_closed;
+  wire                                   accepted;
+  wire                                   rejected;
+  wire                                   resort_drop;
 
   // seed and run clock
-  reg                                seed_found;
-  reg     [         SEED_TIME_W-1:0] seed_pick;
-  wire                               seed_cycle;
-  reg                                run_clock_valid_reg;
-  reg                                run_clock_valid_next;
-  reg     [              TIME_W-1:0] run_clock_reg;
-  reg     [              TIME_W-1:0] run_clock_next;
-  reg                                seed_valid_reg;
-  reg     [         SEED_HIGH_W-1:0] seed_high_reg;
-  wire    [            COARSE_W-1:0] seed_coarse;
-  integer                            lane;
+  reg                                    seed_found;
+  reg     [             SEED_TIME_W-1:0] seed_pick;
+  wire                                   seed_cycle;
+  reg                                    run_clock_valid_reg;
+  reg                                    run_clock_valid_next;
+  reg     [                  TIME_W-1:0] run_clock_reg;
+  reg     [                  TIME_W-1:0] run_clock_next;
+  reg                                    seed_valid_reg;
+  reg     [             SEED_HIGH_W-1:0] seed_high_reg;
+  wire    [                COARSE_W-1:0] seed_coarse;
+  integer                                lane;
 
   // coincidence
-  wire                               token_valid;
-  wire    [         `BCP_WORD_W-1:0] token;
-  wire                               token_ready;
-  wire                               token_taken;
-  wire                               token_event;
-  wire                               prompt_pair;
-  wire                               delayed_pair;
-  wire                               prompt_multiple;
-  wire                               delayed_multiple;
-  wire                               prompt_truncated;
-  wire                               delayed_truncated;
-  wire                               delay_overflow;
-  wire                               coinc_idle;
+  wire                                   token_valid;
+  wire    [             `BCP_WORD_W-1:0] token;
+  wire                                   token_ready;
+  wire                                   token_taken;
+  wire                                   token_event;
+  wire                                   prompt_pair;
+  wire                                   delayed_pair;
+  wire                                   prompt_multiple;
+  wire                                   delayed_multiple;
+  wire                                   prompt_truncated;
+  wire                                   delayed_truncated;
+  wire                                   delay_overflow;
+  wire                                   coinc_idle;
 
   // lor unit
-  wire                               lor_valid;
-  wire                               lor_ready;
-  wire                               increment_valid;
-  wire    [              ADDR_W-1:0] increment_address;
-  wire    [                     1:0] increment_lane;
-  wire                               increment_negative;
-  wire                               increment_ready;
-  wire                               out_of_range;
-  wire                               lor_idle;
+  wire                                   lor_valid;
+  wire                                   lor_ready;
+  wire                                   increment_valid;
+  wire    [                  ADDR_W-1:0] increment_address;
+  wire    [                         1:0] increment_lane;
+  wire                                   increment_negative;
+  wire                                   increment_ready;
+  wire                                   out_of_range;
+  wire                                   lor_idle;
 
   // histogrammer
-  wire                               hist_arvalid;
-  wire                               hist_arready;
-  wire    [              ADDR_W-1:0] hist_araddr;
-  wire                               hist_rvalid;
-  wire                               hist_rready;
-  wire    [              DATA_W-1:0] hist_rdata;
-  wire    [                     1:0] hist_rresp;
-  wire                               hist_awvalid;
-  wire                               hist_awready;
-  wire    [              ADDR_W-1:0] hist_awaddr;
-  wire                               hist_wvalid;
-  wire                               hist_wready;
-  wire    [              DATA_W-1:0] hist_wdata;
-  wire                               hist_bvalid;
-  wire                               hist_bready;
-  wire    [                     1:0] hist_bresp;
-  wire    [                     7:0] saturated;
-  wire                               hist_unit_idle;
-  wire                               hist_idle;
+  wire                                   hist_arvalid;
+  wire                                   hist_arready;
+  wire    [                  ADDR_W-1:0] hist_araddr;
+  wire                                   hist_rvalid;
+  wire                                   hist_rready;
+  wire    [                  DATA_W-1:0] hist_rdata;
+  wire    [                         1:0] hist_rresp;
+  wire                                   hist_awvalid;
+  wire                                   hist_awready;
+  wire    [                  ADDR_W-1:0] hist_awaddr;
+  wire                                   hist_wvalid;
+  wire                                   hist_wready;
+  wire    [                  DATA_W-1:0] hist_wdata;
+  wire                                   hist_bvalid;
+  wire                                   hist_bready;
+  wire    [                         1:0] hist_bresp;
+  wire    [                         7:0] saturated;
+  wire                                   hist_unit_idle;
+  wire                                   hist_idle;
 
   // list writer
-  wire                               list_flush;
-  wire    [              ADDR_W-1:0] list_head;
-  wire                               list_lost;
-  wire                               list_idle;
-  wire                               list_awvalid;
-  wire                               list_awready;
-  wire    [              ADDR_W-1:0] list_awaddr;
-  wire    [                     7:0] list_awlen;
-  wire                               list_wvalid;
-  wire                               list_wready;
-  wire    [              DATA_W-1:0] list_wdata;
-  wire                               list_wlast;
-  wire                               list_bvalid;
-  wire                               list_bready;
-  wire    [                     1:0] list_bresp;
+  wire                                   list_flush;
+  wire    [                  ADDR_W-1:0] list_head;
+  wire                                   list_lost;
+  wire                                   list_idle;
+  wire                                   list_awvalid;
+  wire                                   list_awready;
+  wire    [                  ADDR_W-1:0] list_awaddr;
+  wire    [                         7:0] list_awlen;
+  wire                                   list_wvalid;
+  wire                                   list_wready;
+  wire    [                  DATA_W-1:0] list_wdata;
+  wire                                   list_wlast;
+  wire                                   list_bvalid;
+  wire                                   list_bready;
+  wire    [                         1:0] list_bresp;
 
   // axi master before the reset gate
-  wire                               axi_awvalid;
-  wire                               axi_wvalid;
-  wire                               axi_bready;
-  wire                               axi_arvalid;
-  wire                               axi_rready;
-  wire                               bus_error_write;
-  wire                               bus_error_read;
-  wire                               axi_idle;
+  wire                                   axi_awvalid;
+  wire                                   axi_wvalid;
+  wire                                   axi_bready;
+  wire                                   axi_arvalid;
+  wire                                   axi_rready;
+  wire                                   bus_error_write;
+  wire                                   bus_error_read;
+  wire                                   axi_idle;
 
   // ingress
   genvar module_index;
@@ -246,7 +248,7 @@ module bcp_top (
           .s_axis_tuser   (s_axis_tuser[TUSER_W*module_index+:TUSER_W]),
           .s_axis_tvalid  (s_axis_tvalid[module_index]),
           .s_axis_tready  (lane_tready[module_index]),
-          .run_state      (run_state),
+          .run_state      (lane_run_state[STATE_W*module_index+:STATE_W]),
           .module_en      (module_en[module_index]),
           .link_timeout   (link_timeout),
           .us_tick        (us_tick),
@@ -273,7 +275,7 @@ module bcp_top (
   bcp_merge merge (
       .clk            (clk),
       .rst_n          (rst_n),
-      .run_state      (run_state),
+      .run_state      (unit_run_state[STATE_W*`BCP_COPY_MERGE+:STATE_W]),
       .run_clock      (run_clock_reg),
       .run_clock_valid(run_clock_valid_reg),
       .s_valid        (lane_valid),
@@ -294,7 +296,7 @@ module bcp_top (
   bcp_calib calib (
       .clk          (clk),
       .rst_n        (rst_n),
-      .run_state    (run_state),
+      .run_state    (unit_run_state[STATE_W*`BCP_COPY_CALIB+:STATE_W]),
       .e_lo         (e_lo),
       .e_hi         (e_hi),
       .s_valid      (root_valid),
@@ -371,7 +373,7 @@ module bcp_top (
   bcp_coinc coinc (
       .clk              (clk),
       .rst_n            (rst_n),
-      .run_state        (run_state),
+      .run_state        (unit_run_state[STATE_W*`BCP_COPY_COINC+:STATE_W]),
       .coinc_win        (coinc_win),
       .delay_ofs        (delay_ofs),
       .policy           (policy),
@@ -410,7 +412,7 @@ module bcp_top (
   bcp_lor lor (
       .clk         (clk),
       .rst_n       (rst_n),
-      .run_state   (run_state),
+      .run_state   (unit_run_state[STATE_W*`BCP_COPY_LOR+:STATE_W]),
       .hist_base   (hist_base),
       .radial_bins (radial_bins),
       .tof_bins    (tof_bins),
@@ -439,7 +441,7 @@ module bcp_top (
   bcp_hist hist (
       .clk          (clk),
       .rst_n        (rst_n),
-      .run_state    (run_state),
+      .run_state    (unit_run_state[STATE_W*`BCP_COPY_HIST+:STATE_W]),
       .delay_mode   (delay_mode),
       .s_valid      (increment_valid),
       .s_address    (increment_address),
@@ -474,7 +476,7 @@ module bcp_top (
   bcp_list list (
       .clk          (clk),
       .rst_n        (rst_n),
-      .run_state    (run_state),
+      .run_state    (unit_run_state[STATE_W*`BCP_COPY_LIST+:STATE_W]),
       .list_en      (list_en),
       .list_base    (list_base),
       .list_size    (list_size),
@@ -576,6 +578,8 @@ module bcp_top (
       .s_apb_pready     (apb_ready),
       .s_apb_pslverr    (apb_error),
       .run_state        (run_state),
+      .lane_run_state   (lane_run_state),
+      .unit_run_state   (unit_run_state),
       .us_tick          (us_tick),
       .list_en          (list_en),
       .hist_en          (hist_en),
