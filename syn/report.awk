@@ -1,3 +1,4 @@
+# reads the netlist figures, then the unit areas
 # exit 2 for missing or unparsed figures, 1 for untimed endpoints
 
 function problem(text) {
@@ -14,7 +15,11 @@ function verdict(ok) {
   return ok ? "pass" : "over"
 }
 
-FILENAME ~ /netlist_figures/ {
+FNR == 1 {
+  file++
+}
+
+file == 1 {
   if ($1 == "stdcells" && NF == 3) {
     cells = number($2, "cell count"); stdcell_area = number($3, "standard cell area")
   } else if ($1 == "buffers" && NF == 3) {
@@ -51,7 +56,7 @@ FILENAME ~ /netlist_figures/ {
   next
 }
 
-FILENAME ~ /unit_area/ {
+file == 2 {
   if ($1 != "unit" || NF != 5)
     problem("unparsed unit figure: " $0)
   if (!($2 in unit_area))

@@ -52,7 +52,7 @@ the OpenROAD flow scripts for `make synth`.
 | `make test` | every test of `dv/tests/tests.list` on its fixed seed |
 | `make test TEST=prompts_rand SEED=11` | one test on one seed (`BENCH=` picks the bench where a name repeats) |
 | `make mutants UNITS="..."` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy |
-| `make synth` | synthesis for IHP SG13G2 with the area and timing report |
+| `make synth` | synthesis for IHP SG13G2 with the ABC area script, then `syn/report.sh`: standard-cell area of the flat netlist and of each unit against its limit, the ten worst paths before placement, and a failure on any latch or flop input left untimed |
 | `make synth-unit UNIT=bcp_ingress` | one module alone, parameters at their defaults, mapped as in `make synth`: standard-cell area, cells, flops, latches and clock gates, SRAM macros listed apart |
 | `make ci` | lint, elab, formal, all tests and the mutant shares, ending with `N passed, N failed` |
 
