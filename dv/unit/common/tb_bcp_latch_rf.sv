@@ -36,6 +36,8 @@ module tb_bcp_latch_rf;
     int                      reads;
     int                      repeated_writes;
     int                      reads_at_two;
+    // +read_settling makes one read in the cycle after a write, which the
+    // checker must flag, so that run is expected to stop
     bit                      read_settling;
     bit                      skip_read_check;
 
