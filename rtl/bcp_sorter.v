@@ -82,18 +82,20 @@ module bcp_sorter #(
 
   // An entry stays ahead of the new key unless the new key is strictly
   // earlier, so equal keys keep their arrival order. The fresh slot compares
-  // against the copy of the last insert, not its row.
-  assign last_distance    = last_key_reg - insert_key;
-  assign last_stays_ahead = (last_key_reg == insert_key) | last_distance[KEY_W-1];
+  // against the copy of the last insert, not its row. Taking the sign of
+  // stored - new - 1 folds the equality test into the subtraction. It is wrong
+  // only for keys exactly half the key range apart, which the users' span
+  // limits rule out.
+  assign last_distance    = last_key_reg + ~insert_key;
+  assign last_stays_ahead = last_distance[KEY_W-1];
 
   always @* begin
     insert_rank = {SLOT_W{1'b0}};
     for (k = 0; k < DEPTH; k = k + 1) begin
       stored_key[k] = rows[k*ENTRY_W+DATA_W+:KEY_W];
-      distance[k] = stored_key[k] - insert_key;
+      distance[k] = stored_key[k] + ~insert_key;
       stays_ahead[k] = valid_reg[k] & ~popped[k] &
-          (fresh_reg[k] ? last_stays_ahead :
-                          ((stored_key[k] == insert_key) | distance[k][KEY_W-1]));
+          (fresh_reg[k] ? last_stays_ahead : distance[k][KEY_W-1]);
       insert_rank = insert_rank + {{(SLOT_W - 1) {1'b0}}, stays_ahead[k]};
     end
   end
