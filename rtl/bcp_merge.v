@@ -69,7 +69,9 @@ module bcp_merge (
   assign stream_ready[STREAMS-1] = m_ready;
 
   // The first bound of a run lies within 2^26 of R, either side, and is
-  // extended from R by the borrow or carry of the difference.
+  // extended from R by the borrow or carry of the difference. The root can
+  // still show the last bound of the previous run for a few cycles after the
+  // next run starts, so the reference is dropped whenever the bound is.
   assign clock_difference = {1'b0, root_bound} - {1'b0, run_clock[TIME_W-1:0]};
   assign clock_behind = clock_difference[TIME_W-1];
   assign clock_borrow = clock_difference[TIME_W];
@@ -85,8 +87,8 @@ module bcp_merge (
   always @* begin
     reference_valid_next = reference_valid_reg;
 
-    if (run_state == `BCP_STATE_IDLE) reference_valid_next = 1'b0;
-    else if (root_bound_valid & run_clock_valid) reference_valid_next = 1'b1;
+    if ((run_state == `BCP_STATE_IDLE) | ~root_bound_valid) reference_valid_next = 1'b0;
+    else if (run_clock_valid) reference_valid_next = 1'b1;
   end
 
   always @(posedge clk) begin

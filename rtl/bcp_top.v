@@ -334,8 +334,8 @@ module bcp_top (
     end
   end
 
-  // The lanes raise seed_request only while the run clock is not valid.
-  assign seed_cycle = seed_found & ~run_clock_valid_reg & (run_state != `BCP_STATE_IDLE);
+  // a lane raises seed_request only while the run clock is not valid
+  assign seed_cycle = seed_found & (run_state != `BCP_STATE_IDLE);
 
   // run clock
   always @* begin

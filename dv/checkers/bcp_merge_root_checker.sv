@@ -32,8 +32,11 @@ module bcp_merge_root_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_valid |-> m_bound_valid && m_single[`BCP_SINGLE_TIME] == m_bound);
 
+  // The root keeps its last bound for a few cycles after the run ends, so
+  // only a bound that newly appears is checked against the clock.
   bound_after_clock :
-  assert property (@(posedge clk) disable iff (!rst_n) m_bound_valid |-> run_clock_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_bound_valid && !$past(m_bound_valid) |-> run_clock_valid);
 
   // A wrong carry moves the bound by 2^27, so every step must stay short.
   bound_steps_forward :
