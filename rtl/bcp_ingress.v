@@ -90,6 +90,8 @@ module bcp_ingress #(
   wire                    head_ahead;
   wire [     UPPER_W-1:0] head_upper;
   wire [      TIME_W-1:0] head_time;
+  wire                    head_raises;
+  wire                    word_raises;
   wire                    cap_select;
   wire [      TIME_W-1:0] head_raise_time;
 
@@ -197,7 +199,8 @@ module bcp_ingress #(
   // is exact for words within 2^26 of B, and a word farther ahead is beyond
   // the span whatever the gap says.
   assign word_far = |word_delta[TIME_W-2:GAP_W-1];
-  assign entry_gap = word_delta[GAP_W-1:0] - {{(GAP_W - KEY_W) {head_offset[KEY_W-1]}}, head_offset};
+  assign entry_gap = word_delta[GAP_W-1:0] -
+      {{(GAP_W - KEY_W) {head_offset[KEY_W-1]}}, head_offset};
   assign beyond_span = ~sorter_empty &
       (word_far | (~entry_gap[GAP_W-1] & (entry_gap > SORT_SPAN[GAP_W-1:0])));
   assign beyond_cap = word_far | (~entry_gap[GAP_W-1] & (entry_gap > CAP_SPAN[GAP_W-1:0]));
@@ -256,6 +259,10 @@ module bcp_ingress #(
   // The entry then leaves once the merge takes it, and a waiting single is
   // checked against the new B after that. A released entry never raises B,
   // because it is due.
+  assign head_raises = forced | (lane_closed & head_ahead) | heartbeat_wait |
+      (single_wait & beyond_span & beyond_cap);
+  assign word_raises = heartbeat_keep |
+      ((single_store | (single_wait & beyond_span)) & raises_bound);
   assign cap_select = ~forced & ~(lane_closed & head_ahead);
   assign head_raise_time = head_time + (cap_select ? SORT_SPAN : {TIME_W{1'b0}});
 
@@ -268,10 +275,9 @@ module bcp_ingress #(
     end else if (seeding) begin
       bound_next       = raise_time;
       bound_valid_next = 1'b1;
-    end else if (forced | (lane_closed & head_ahead) | heartbeat_wait |
-                 (single_wait & beyond_span & beyond_cap)) begin
+    end else if (head_raises) begin
       bound_next = head_raise_time;
-    end else if (heartbeat_keep | ((single_store | (single_wait & beyond_span)) & raises_bound)) begin
+    end else if (word_raises) begin
       bound_next = raise_time;
     end
   end
