@@ -1,6 +1,8 @@
 `include "bcp_defs.vh"
 
-module bcp_ingress_checker (
+module bcp_ingress_checker #(
+    parameter int SORT_DEPTH = 8
+) (
     input                        clk,
     input                        rst_n,
     input                        s_axis_tvalid,
@@ -41,7 +43,6 @@ module bcp_ingress_checker (
   localparam MERGE_TIME_W = `BCP_MERGE_TIME_W;
   localparam logic [TIME_W-1:0] RANGE_LIMIT = `BCP_RANGE_LIMIT;
   localparam KEY_W = `BCP_SORT_TIME_W;
-  localparam int SORT_DEPTH = 8;
   localparam int DISORDER = `BCP_DISORDER;
   localparam int SORT_SPAN = `BCP_SORT_SPAN;
   localparam [KEY_W-1:0] OFFSET_HIGH = KEY_W'(DISORDER);
@@ -250,7 +251,9 @@ module bcp_ingress_checker (
 
 endmodule
 
-bind bcp_ingress bcp_ingress_checker ingress_checker (
+bind bcp_ingress bcp_ingress_checker #(
+    .SORT_DEPTH(SORT_DEPTH)
+) ingress_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .s_axis_tvalid  (s_axis_tvalid),
