@@ -14,6 +14,10 @@ rtl/bcp_coinc_window.v
 rtl/bcp_coinc_result.v
 rtl/bcp_coinc_delay.v
 rtl/bcp_coinc_gate.v
+rtl/bcp_coinc_repeat.v
+rtl/bcp_coinc_prompt.v
+rtl/bcp_coinc_delayed.v
+rtl/bcp_coinc_output.v
 rtl/bcp_coinc.v
 rtl/bcp_lor.v
 rtl/bcp_hist_lane.v

@@ -19,33 +19,35 @@ module bcp_coinc_delay #(
 
   localparam ADDR_W = $clog2(DEPTH);
   localparam POINTER_W = ADDR_W + 1;
-  localparam PREFETCH = 4;
-  localparam PREFETCH_COUNT_W = $clog2(PREFETCH + 1);
   localparam [POINTER_W-1:0] DEPTH_COUNT = DEPTH;
-  localparam [PREFETCH_COUNT_W-1:0] PREFETCH_LIMIT = PREFETCH;
 
-  reg  [       POINTER_W-1:0] write_pointer_reg;
-  reg  [       POINTER_W-1:0] read_pointer_reg;
-  reg  [       POINTER_W-1:0] total_reg;
-  reg                         issued_reg;
-  reg                         returning_reg;
-  wire [       POINTER_W-1:0] stored;
-  wire [PREFETCH_COUNT_W-1:0] queue_count;
-  wire [PREFETCH_COUNT_W-1:0] committed;
-  wire                        read_issue;
-  wire [           WIDTH-1:0] read_data;
-  // the credit check keeps room for every returning read
-  (* maybe_unused *)
-  wire                        unused_queue_ready;
+  reg  [POINTER_W-1:0] write_pointer_reg;
+  reg  [POINTER_W-1:0] read_pointer_reg;
+  reg  [POINTER_W-1:0] total_reg;
+  reg                  issued_reg;
+  reg                  returning_reg;
+  reg  [          1:0] queue_count_reg;
+  reg  [    WIDTH-1:0] queue_data_reg    [0:1];
+  wire [POINTER_W-1:0] stored;
+  wire [          2:0] committed;
+  wire                 read_issue;
+  wire [    WIDTH-1:0] read_data;
+  wire                 queue_pop;
+  wire                 returning_pop;
+  wire                 returning_keep;
+  wire [          1:0] queue_kept;
 
   // Entries leave the RAM when their read is issued, and total counts every
   // entry until it is popped, so a write never lands on an unread address.
   assign stored = write_pointer_reg - read_pointer_reg;
-  assign committed  = queue_count + {{(PREFETCH_COUNT_W - 1) {1'b0}}, issued_reg}
-                    + {{(PREFETCH_COUNT_W - 1) {1'b0}}, returning_reg};
-  assign read_issue = (stored != {POINTER_W{1'b0}}) && (committed < PREFETCH_LIMIT);
   assign full = (total_reg == DEPTH_COUNT);
   assign empty = (total_reg == {POINTER_W{1'b0}});
+
+  // Two queue entries cover the two reads in flight, so a read is issued
+  // every cycle in which the head is popped.
+  assign committed = {1'b0, queue_count_reg} + {2'b00, issued_reg} + {2'b00, returning_reg} -
+      {2'b00, pop};
+  assign read_issue = (stored != {POINTER_W{1'b0}}) && (committed < 3'd2);
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -78,21 +80,22 @@ module bcp_coinc_delay #(
       .rd_data(read_data)
   );
 
-  // prefetch queue in front of the RAM
-  bcp_fifo #(
-      .DEPTH(PREFETCH),
-      .WIDTH(WIDTH)
-  ) prefetch (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (clear),
-      .s_valid(returning_reg),
-      .s_ready(unused_queue_ready),
-      .s_data (read_data),
-      .m_valid(head_valid),
-      .m_ready(pop),
-      .m_data (head_data),
-      .count  (queue_count)
-  );
+  // prefetch queue, with the returning word usable as the head
+  assign head_valid = (queue_count_reg != 2'd0) || returning_reg;
+  assign head_data = (queue_count_reg != 2'd0) ? queue_data_reg[0] : read_data;
+  assign queue_pop = pop && (queue_count_reg != 2'd0);
+  assign returning_pop = pop && (queue_count_reg == 2'd0);
+  assign returning_keep = returning_reg && !returning_pop;
+  assign queue_kept = queue_count_reg - {1'b0, queue_pop};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) queue_count_reg <= 2'd0;
+    else queue_count_reg <= queue_kept + {1'b0, returning_keep};
+  end
+
+  always @(posedge clk) begin
+    if (queue_pop) queue_data_reg[0] <= queue_data_reg[1];
+    if (returning_keep) queue_data_reg[queue_kept[0]] <= read_data;
+  end
 
 endmodule

@@ -1,0 +1,255 @@
+`include "bcp_defs.vh"
+
+module bcp_coinc_delayed #(
+    parameter DEPTH     = 16,
+    parameter POINTER_W = 5,
+    parameter ENTRY_W   = 51
+) (
+    input                          clk,
+    input                          rst_n,
+    input                          clear,
+    input      [`BCP_POLICY_W-1:0] policy,
+    input      [   `BCP_WIN_W-1:0] coinc_win,
+    input      [   `BCP_SEP_W-1:0] min_mod_sep,
+    input                          take,
+    input      [      ENTRY_W-1:0] new_entry,
+    input      [    POINTER_W-1:0] write_pointer,
+    input                          bound_valid,
+    input      [  `BCP_TIME_W-1:0] bound,
+    input                          closed,
+    input                          head_valid,
+    input      [  `BCP_TIME_W-1:0] head_key,
+    input      [ `BCP_GXTAL_W-1:0] head_gxtal,
+    input                          delay_empty,
+    input      [  `BCP_TIME_W-1:0] search_key,
+    input                          result_free,
+    output reg [    POINTER_W-1:0] pointer,
+    output     [    POINTER_W-1:0] search_pointer,
+    output                         decide,
+    output reg [              7:0] emit_mask,
+    output reg                     multiple,
+    output reg                     truncated
+);
+
+  localparam TIME_W = `BCP_TIME_W;
+  localparam GXTAL_W = `BCP_GXTAL_W;
+  localparam ENERGY_W = `BCP_ENERGY_W;
+  localparam MOD_W = `BCP_MOD_W;
+  localparam WIN_W = `BCP_WIN_W;
+  localparam SEP_W = `BCP_SEP_W;
+  localparam NEAR_W = 16;
+  localparam EXAMINED = 8;
+  localparam STARTS = 4;
+  localparam SKIP_W = 3;
+  localparam SPAN = STARTS + EXAMINED;
+  localparam [MOD_W-1:0] RING = `BCP_NUM_MOD;
+  localparam [MOD_W-1:0] HALF_RING = `BCP_NUM_MOD / 2;
+
+  // entry: {time, module, energy, repeat, far}
+  localparam FAR_BIT = 0;
+  localparam REPEAT_BIT = 1;
+  localparam ENERGY_LSB = 2;
+  localparam MODULE_LSB = ENERGY_LSB + ENERGY_W;
+  localparam TIME_LSB = MODULE_LSB + MOD_W;
+
+  function earlier;
+    input [TIME_W-1:0] first;
+    input [TIME_W-1:0] second;
+    reg [TIME_W-1:0] distance;
+    begin
+      distance = second - first;
+      earlier  = (distance != {TIME_W{1'b0}}) && !distance[TIME_W-1];
+    end
+  endfunction
+
+  function past_window;
+    input [TIME_W-1:0] distance;
+    input [WIN_W-1:0] window;
+    begin
+      past_window = !distance[TIME_W-1] &&
+          ((|distance[TIME_W-2:WIN_W]) || (distance[WIN_W-1:0] > window));
+    end
+  endfunction
+
+  function near_low;
+    input [NEAR_W-1:0] distance;
+    input [WIN_W-1:0] window;
+    begin
+      near_low = ~|distance[NEAR_W-1:WIN_W] && (distance[WIN_W-1:0] <= window);
+    end
+  endfunction
+
+  function good_pair;
+    input [MOD_W-1:0] first;
+    input [MOD_W-1:0] second;
+    input [SEP_W-1:0] separation_min;
+    reg [MOD_W-1:0] separation;
+    reg [MOD_W-1:0] ring_distance;
+    begin
+      separation = (first > second) ? first - second : second - first;
+      ring_distance = (separation > HALF_RING) ? RING - separation : separation;
+      good_pair = (separation != {MOD_W{1'b0}}) && (ring_distance >= {1'b0, separation_min});
+    end
+  endfunction
+
+  reg  [  ENTRY_W-1:0] entry_reg       [       0:DEPTH-1];
+  wire [  ENTRY_W-1:0] extended        [0:DEPTH+STARTS-1];
+  wire [POINTER_W-1:0] available;
+  wire [POINTER_W-1:0] fill_offset;
+  wire [     SPAN-1:0] entry_present;
+  wire [   TIME_W-1:0] step_limit;
+  wire                 step_allowed;
+  wire [   STARTS-1:0] early;
+  reg  [   SKIP_W-1:0] skip;
+  wire                 settled;
+  wire [   STARTS-1:0] start_near;
+  wire [     SPAN-1:0] low_near;
+  wire [     SPAN-1:0] good;
+  wire [   STARTS-1:0] start_complete;
+  wire [ STARTS*8-1:0] start_emit;
+  wire [   STARTS-1:0] start_multiple;
+  wire [   STARTS-1:0] start_truncated;
+  reg                  complete;
+  wire                 bound_passed;
+
+  assign available = write_pointer - pointer;
+  assign fill_offset = available - {{(POINTER_W - SKIP_W) {1'b0}}, skip};
+
+  // Without openers waiting, the next key is at least the bound.
+  assign step_limit = delay_empty ? bound : search_key;
+  assign step_allowed = !delay_empty || bound_valid;
+
+  // Times rise in stream order, so the early candidates are a prefix.
+  always @* begin : start_select
+    integer start;
+    skip = STARTS[SKIP_W-1:0];
+    for (start = STARTS - 1; start >= 0; start = start - 1) begin
+      if (!early[start]) skip = start[SKIP_W-1:0];
+    end
+  end
+
+  assign settled = !skip[SKIP_W-1];
+  assign search_pointer = pointer + {{(POINTER_W - SKIP_W) {1'b0}}, skip};
+
+  // The pointer skips up to four singles before the search key in one cycle,
+  // and the window may start at any of the first four, so a decision and the
+  // skip share a cycle. Skipping one single a cycle was too slow behind a
+  // cluster of openers.
+  genvar slot;
+  genvar start_slot;
+  generate
+    for (slot = 0; slot < DEPTH + STARTS; slot = slot + 1) begin : g_extended
+      if (slot < DEPTH) begin : g_held
+        assign extended[slot] = entry_reg[slot];
+      end else begin : g_empty
+        assign extended[slot] = {ENTRY_W{1'b0}};
+      end
+    end
+
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin : g_shift
+      localparam [POINTER_W-1:0] POSITION = slot;
+
+      // one constant index per skip, to keep the shift a 5:1 mux
+      wire [ENTRY_W-1:0] shifted =
+          (skip == 3'd0) ? extended[slot] :
+          (skip == 3'd1) ? extended[slot+1] :
+          (skip == 3'd2) ? extended[slot+2] :
+          (skip == 3'd3) ? extended[slot+3] : extended[slot+4];
+
+      always @(posedge clk) begin
+        if (take && (fill_offset == POSITION)) entry_reg[slot] <= new_entry;
+        else entry_reg[slot] <= shifted;
+      end
+    end
+
+    for (slot = 0; slot < STARTS; slot = slot + 1) begin : g_start_check
+      wire [TIME_W-1:0] distance = entry_reg[slot][TIME_LSB+:TIME_W] - head_key;
+
+      assign early[slot] = entry_present[slot] && step_allowed && earlier(
+          entry_reg[slot][TIME_LSB+:TIME_W], step_limit
+      );
+      assign start_near[slot] = ~|distance[TIME_W-1:WIN_W] && (distance[WIN_W-1:0] <= coinc_win);
+    end
+
+    for (slot = 0; slot < SPAN; slot = slot + 1) begin : g_candidate
+      localparam [POINTER_W-1:0] POSITION = slot;
+      wire [NEAR_W-1:0] distance = entry_reg[slot][TIME_LSB+:NEAR_W] - head_key[NEAR_W-1:0];
+
+      assign entry_present[slot] = (POSITION < available);
+      assign low_near[slot] = near_low(distance, coinc_win);
+      assign good[slot] = good_pair(
+          entry_reg[slot][MODULE_LSB+:MOD_W], head_gxtal[GXTAL_W-1-:MOD_W], min_mod_sep
+      );
+    end
+
+    // one window per start
+    for (start_slot = 0; start_slot < STARTS; start_slot = start_slot + 1) begin : g_start
+      wire [             SPAN-1:0] far_seen;
+      wire [           EXAMINED:0] present;
+      wire [           EXAMINED:0] in_range;
+      wire [         EXAMINED-1:0] start_good;
+      wire [         EXAMINED-1:0] start_repeat;
+      wire [EXAMINED*ENERGY_W-1:0] start_energy;
+
+      for (slot = 0; slot < SPAN; slot = slot + 1) begin : g_far
+        if (slot <= start_slot) begin : g_before
+          assign far_seen[slot] = 1'b0;
+        end else begin : g_after
+          assign far_seen[slot] = far_seen[slot-1] | entry_reg[slot][FAR_BIT];
+        end
+      end
+
+      for (slot = 0; slot <= EXAMINED; slot = slot + 1) begin : g_examined
+        localparam ENTRY = start_slot + slot;
+        assign present[slot]  = entry_present[ENTRY];
+        assign in_range[slot] = start_near[start_slot] && !far_seen[ENTRY] && low_near[ENTRY];
+        if (slot < EXAMINED) begin : g_follower
+          assign start_good[slot] = good[ENTRY];
+          assign start_repeat[slot] = entry_reg[ENTRY][REPEAT_BIT];
+          assign start_energy[slot*ENERGY_W+:ENERGY_W] = entry_reg[ENTRY][ENERGY_LSB+:ENERGY_W];
+        end
+      end
+
+      bcp_coinc_window window (
+          .policy           (policy),
+          .bound_passed     (1'b0),
+          .examined_present (present),
+          .examined_in_range(in_range),
+          .examined_good    (start_good),
+          .examined_repeat  (start_repeat),
+          .examined_energy  (start_energy),
+          .complete         (start_complete[start_slot]),
+          .emit_mask        (start_emit[start_slot*8+:8]),
+          .multiple         (start_multiple[start_slot]),
+          .truncated        (start_truncated[start_slot])
+      );
+    end
+  endgenerate
+
+  always @* begin : start_pick
+    integer start;
+    complete  = start_complete[0];
+    emit_mask = start_emit[7:0];
+    multiple  = start_multiple[0];
+    truncated = start_truncated[0];
+    for (start = 1; start < STARTS; start = start + 1) begin
+      if (skip == start[SKIP_W-1:0]) begin
+        complete  = start_complete[start];
+        emit_mask = start_emit[start*8+:8];
+        multiple  = start_multiple[start];
+        truncated = start_truncated[start];
+      end
+    end
+  end
+
+  assign bound_passed = closed || (bound_valid && past_window(bound - head_key, coinc_win));
+
+  assign decide = head_valid && settled && (complete || bound_passed) &&
+      (~|emit_mask || result_free);
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) pointer <= {POINTER_W{1'b0}};
+    else pointer <= search_pointer;
+  end
+
+endmodule
