@@ -50,6 +50,7 @@ module bcp_coinc (
   localparam DELAY_W = TIME_W + GXTAL_W + ENERGY_W;
   localparam PROMPT_ENTRY_W = NEAR_W + MOD_W + ENERGY_W + 3;
   localparam DELAYED_ENTRY_W = TIME_W + MOD_W + ENERGY_W + 2;
+  localparam SINGLE_TIME_LSB = SINGLE_W - TIME_W;
   localparam [RSB_POINTER_W-1:0] RSB_FULL_COUNT = RSB_DEPTH;
 
   function past_window;
@@ -203,10 +204,21 @@ module bcp_coinc (
   wire                          rsb_read;
   wire [       RSB_INDEX_W-1:0] rsb_read_row;
   wire [          SINGLE_W-1:0] rsb_read_data;
+  (* maybe_unused *)
+  wire [          ENERGY_W-1:0] unused_read_energy;
   wire [SINGLE_W*RSB_DEPTH-1:0] rsb_rows;
+  wire [          SINGLE_W-1:0] rsb_row            [0:RSB_DEPTH-1];
 
   assign rsb_count = write_pointer_reg - free_pointer_reg;
   assign rsb_empty = (rsb_count == {RSB_POINTER_W{1'b0}});
+  assign unused_read_energy = rsb_read_data[`BCP_SINGLE_ENERGY];
+
+  genvar row;
+  generate
+    for (row = 0; row < RSB_DEPTH; row = row + 1) begin : g_row
+      assign rsb_row[row] = rsb_rows[row*SINGLE_W+:SINGLE_W];
+    end
+  endgenerate
 
   bcp_latch_rf #(
       .DEPTH(RSB_DEPTH),
@@ -411,7 +423,7 @@ module bcp_coinc (
       .closed        (closed_reg),
       .head_valid    (delay_head_valid),
       .head_key      (delay_head_key),
-      .head_gxtal    (delay_head_gxtal),
+      .head_module   (delay_head_gxtal[GXTAL_W-1-:MOD_W]),
       .delay_empty   (delay_empty),
       .search_key    (search_key),
       .result_free   (delayed_result_free),
@@ -516,23 +528,32 @@ module bcp_coinc (
   // follower of the next pair on each side, read from the buffer
   wire [RSB_INDEX_W-1:0] prompt_follower_index;
   wire [RSB_INDEX_W-1:0] delayed_follower_index;
-  wire [   SINGLE_W-1:0] prompt_follower;
-  wire [   SINGLE_W-1:0] delayed_follower;
-  wire [     TIME_W-1:0] prompt_follower_time;
-  wire [     TIME_W-1:0] delayed_follower_time;
+  wire [    GXTAL_W-1:0] prompt_follower_gxtal;
+  wire [   ENERGY_W-1:0] prompt_follower_energy;
+  wire [       DT_W-1:0] prompt_follower_time;
+  wire [    GXTAL_W-1:0] delayed_follower_gxtal;
+  wire [   ENERGY_W-1:0] delayed_follower_energy;
+  wire [       DT_W-1:0] delayed_follower_time;
 
   assign prompt_follower_index = prompt_result_base[RSB_INDEX_W-1:0] +
       {{(RSB_INDEX_W - OFFSET_W) {1'b0}}, prompt_pick} + 1'b1;
   assign delayed_follower_index = delayed_result_base[RSB_INDEX_W-1:0] +
       {{(RSB_INDEX_W - OFFSET_W) {1'b0}}, delayed_pick};
-  assign prompt_follower = rsb_rows[prompt_follower_index*SINGLE_W+:SINGLE_W];
-  assign delayed_follower = rsb_rows[delayed_follower_index*SINGLE_W+:SINGLE_W];
-  assign prompt_follower_time = prompt_follower[`BCP_SINGLE_TIME];
-  assign delayed_follower_time = delayed_follower[`BCP_SINGLE_TIME];
+  assign prompt_follower_gxtal = rsb_row[prompt_follower_index][`BCP_SINGLE_GXTAL];
+  assign prompt_follower_energy = rsb_row[prompt_follower_index][`BCP_SINGLE_ENERGY];
+  assign prompt_follower_time = rsb_row[prompt_follower_index][SINGLE_TIME_LSB+:DT_W];
+  assign delayed_follower_gxtal = rsb_row[delayed_follower_index][`BCP_SINGLE_GXTAL];
+  assign delayed_follower_energy = rsb_row[delayed_follower_index][`BCP_SINGLE_ENERGY];
+  assign delayed_follower_time = rsb_row[delayed_follower_index][SINGLE_TIME_LSB+:DT_W];
 
   // ordered output
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* maybe_unused *)
   wire              mark_take;
+  (* maybe_unused *)
   wire [TIME_W-1:0] mark_key;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire              mark_due;
   wire              gate_pending;
 
@@ -558,16 +579,16 @@ module bcp_coinc (
       .prompt_result_key      (prompt_result_key),
       .prompt_result_gxtal    (prompt_result_gxtal),
       .prompt_result_energy   (prompt_result_energy),
-      .prompt_follower_gxtal  (prompt_follower[`BCP_SINGLE_GXTAL]),
-      .prompt_follower_energy (prompt_follower[`BCP_SINGLE_ENERGY]),
-      .prompt_follower_time   (prompt_follower_time[DT_W-1:0]),
+      .prompt_follower_gxtal  (prompt_follower_gxtal),
+      .prompt_follower_energy (prompt_follower_energy),
+      .prompt_follower_time   (prompt_follower_time),
       .delayed_result_valid   (delayed_result_valid),
       .delayed_result_key     (delayed_result_key),
       .delayed_result_gxtal   (delayed_result_gxtal),
       .delayed_result_energy  (delayed_result_energy),
-      .delayed_follower_gxtal (delayed_follower[`BCP_SINGLE_GXTAL]),
-      .delayed_follower_energy(delayed_follower[`BCP_SINGLE_ENERGY]),
-      .delayed_follower_time  (delayed_follower_time[DT_W-1:0]),
+      .delayed_follower_gxtal (delayed_follower_gxtal),
+      .delayed_follower_energy(delayed_follower_energy),
+      .delayed_follower_time  (delayed_follower_time),
       .prompt_take            (prompt_take),
       .delayed_take           (delayed_take),
       .mark_take              (mark_take),

@@ -19,7 +19,7 @@ module bcp_coinc_delayed #(
     input                          closed,
     input                          head_valid,
     input      [  `BCP_TIME_W-1:0] head_key,
-    input      [ `BCP_GXTAL_W-1:0] head_gxtal,
+    input      [   `BCP_MOD_W-1:0] head_module,
     input                          delay_empty,
     input      [  `BCP_TIME_W-1:0] search_key,
     input                          result_free,
@@ -32,7 +32,6 @@ module bcp_coinc_delayed #(
 );
 
   localparam TIME_W = `BCP_TIME_W;
-  localparam GXTAL_W = `BCP_GXTAL_W;
   localparam ENERGY_W = `BCP_ENERGY_W;
   localparam MOD_W = `BCP_MOD_W;
   localparam WIN_W = `BCP_WIN_W;
@@ -177,9 +176,7 @@ module bcp_coinc_delayed #(
 
       assign entry_present[slot] = (POSITION < available);
       assign low_near[slot] = near_low(distance, coinc_win);
-      assign good[slot] = good_pair(
-          entry_reg[slot][MODULE_LSB+:MOD_W], head_gxtal[GXTAL_W-1-:MOD_W], min_mod_sep
-      );
+      assign good[slot] = good_pair(entry_reg[slot][MODULE_LSB+:MOD_W], head_module, min_mod_sep);
     end
 
     // one window per start
@@ -210,7 +207,7 @@ module bcp_coinc_delayed #(
         end
       end
 
-      bcp_coinc_window window (
+      bcp_coinc_window decision (
           .policy           (policy),
           .bound_passed     (1'b0),
           .examined_present (present),

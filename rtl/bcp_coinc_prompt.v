@@ -171,7 +171,7 @@ module bcp_coinc_prompt #(
 
   assign bound_passed = closed || (bound_valid && past_window(bound - opener_time_reg, coinc_win));
 
-  bcp_coinc_window window (
+  bcp_coinc_window decision (
       .policy           (policy),
       .bound_passed     (bound_passed),
       .examined_present (entry_present[SPAN-1:1]),

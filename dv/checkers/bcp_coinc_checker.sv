@@ -27,7 +27,13 @@ module bcp_coinc_checker (
     input logic                        prompt_take,
     input logic [     `BCP_TIME_W-1:0] mark_key,
     input logic [     `BCP_TIME_W-1:0] delayed_key,
-    input logic [     `BCP_TIME_W-1:0] prompt_key
+    input logic [     `BCP_TIME_W-1:0] prompt_key,
+    input logic                        prompt_result_valid,
+    input logic [                 4:0] prompt_result_base,
+    input logic [                 3:0] prompt_follower_index,
+    input logic                        delayed_result_valid,
+    input logic [                 4:0] delayed_result_base,
+    input logic [                 3:0] delayed_follower_index
 );
 
   localparam int TIME_W = `BCP_TIME_W;
@@ -97,6 +103,30 @@ module bcp_coinc_checker (
   rsb_delayed_inside :
   assert property (@(posedge clk) disable iff (!rst_n) delayed_offset <= rsb_count);
 
+  // a pending result keeps its singles allocated
+  prompt_result_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prompt_result_valid |-> 5'(prompt_result_base - free_pointer) < rsb_count)
+  else $error("prompt result names slot %0d outside the buffer", prompt_result_base);
+
+  delayed_result_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delayed_result_valid |-> 5'(delayed_result_base - free_pointer) <= rsb_count)
+  else $error("delayed result names slot %0d outside the buffer", delayed_result_base);
+
+  // a pair never reads the row written in the cycle before
+  prompt_follower_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take ##1 prompt_result_valid |-> prompt_follower_index != $past(
+      write_pointer[3:0]
+  ));
+
+  delayed_follower_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take ##1 delayed_result_valid |-> delayed_follower_index != $past(
+      write_pointer[3:0]
+  ));
+
   // delay buffer
   delay_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) delay_push |-> !delay_full);
@@ -138,31 +168,37 @@ module bcp_coinc_checker (
 endmodule
 
 bind bcp_coinc bcp_coinc_checker coinc_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .run_state       (run_state),
-    .s_valid         (s_valid),
-    .s_ready         (s_ready),
-    .s_single        (s_single),
-    .s_bound         (s_bound),
-    .s_bound_valid   (s_bound_valid),
-    .m_valid         (m_valid),
-    .m_ready         (m_ready),
-    .m_token         (m_token),
-    .write_pointer   (write_pointer_reg),
-    .free_pointer    (free_pointer_reg),
-    .prompt_pointer  (prompt_pointer),
-    .delayed_pointer (delayed_pointer),
-    .take            (take),
-    .delay_push      (delay_push),
-    .delay_pop       (delay_pop),
-    .delay_full      (delay_full),
-    .delay_empty     (delay_empty),
-    .delay_head_valid(delay_head_valid),
-    .mark_take       (mark_take),
-    .delayed_take    (delayed_take),
-    .prompt_take     (prompt_take),
-    .mark_key        (mark_key),
-    .delayed_key     (delayed_result_key),
-    .prompt_key      (prompt_result_key)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .run_state             (run_state),
+    .s_valid               (s_valid),
+    .s_ready               (s_ready),
+    .s_single              (s_single),
+    .s_bound               (s_bound),
+    .s_bound_valid         (s_bound_valid),
+    .m_valid               (m_valid),
+    .m_ready               (m_ready),
+    .m_token               (m_token),
+    .write_pointer         (write_pointer_reg),
+    .free_pointer          (free_pointer_reg),
+    .prompt_pointer        (prompt_pointer),
+    .delayed_pointer       (delayed_pointer),
+    .take                  (take),
+    .delay_push            (delay_push),
+    .delay_pop             (delay_pop),
+    .delay_full            (delay_full),
+    .delay_empty           (delay_empty),
+    .delay_head_valid      (delay_head_valid),
+    .mark_take             (mark_take),
+    .delayed_take          (delayed_take),
+    .prompt_take           (prompt_take),
+    .mark_key              (mark_key),
+    .delayed_key           (delayed_result_key),
+    .prompt_key            (prompt_result_key),
+    .prompt_result_valid   (prompt_result_valid),
+    .prompt_result_base    (prompt_result_base),
+    .prompt_follower_index (prompt_follower_index),
+    .delayed_result_valid  (delayed_result_valid),
+    .delayed_result_base   (delayed_result_base),
+    .delayed_follower_index(delayed_follower_index)
 );
