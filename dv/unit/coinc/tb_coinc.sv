@@ -343,6 +343,8 @@ module tb_coinc;
     int                counted      [7];
     longint            busy_cycles;
     longint            stall_cycles;
+    longint            first_offer_cycle;
+    longint            last_take_cycle;
     static int         runs_done         = 0;
 
     function new(coinc_vif vif, run_config config_, single_t stream[$], string name);
@@ -450,6 +452,8 @@ module tb_coinc;
       took_in = 0;
       took_out = 0;
       cycle = 0;
+      first_offer_cycle = -1;
+      last_take_cycle = -1;
       last_progress = 0;
       foreach (gate_next[i]) gate_next[i] = 300 + $urandom_range(0, 400);
       vif.gate_in = '0;
@@ -542,6 +546,8 @@ module tb_coinc;
 
         vif.m_ready = ($urandom_range(0, 99) < config_.ready_percent);
         took_in = vif.s_valid && vif.s_ready;
+        if (vif.s_valid && first_offer_cycle < 0) first_offer_cycle = cycle;
+        if (took_in) last_take_cycle = cycle;
         took_out = vif.m_valid && vif.m_ready;
         if (vif.s_valid && !vif.s_ready) stall_cycles++;
         if (took_out) check_token(vif.m_token);
@@ -1158,6 +1164,67 @@ module tb_coinc;
       $fatal(1, "throughput: %0d singles took %0d cycles", builder.singles.size(), run.busy_cycles);
   endtask
 
+  // Singles offered every cycle at about 64 Mcps of stream time, with about
+  // half a pair a single. Under TAKE_ALL_GOODS the unit must take one single a
+  // cycle while the output is not backpressured.
+  task automatic test_rate_take_all();
+    run_config     config_;
+    stream_builder builder;
+    deferred_run   run;
+    longint        t;
+    longint        input_cycles;
+    config_ = new();
+    config_.window = 262;
+    config_.delay_ticks = 64;
+    config_.policy = TAKE_ALL_GOODS;
+    config_.separation = 1;
+    builder = new();
+    t = base_time(config_.seed_coarse);
+    for (int i = 0; i < 20000; i++) begin
+      t += $urandom_range(0, 2048);
+      builder.add(t, $urandom_range(0, 23), $urandom_range(0, 255), $urandom_range(0, 4095));
+    end
+    run_and_check(config_, builder.singles, "rate_take_all", run);
+    input_cycles = run.last_take_cycle - run.first_offer_cycle + 1;
+    $display("rate_take_all: %0d singles in %0d input cycles, %0.3f singles a cycle",
+             builder.singles.size(), input_cycles, real'(builder.singles.size()) / input_cycles);
+    if (input_cycles > builder.singles.size() + 8)
+      $fatal(1, "rate_take_all: %0d singles took %0d input cycles", builder.singles.size(),
+             input_cycles);
+  endtask
+
+  // A slot must stay allocated while a decided window still names it. Clusters
+  // of nine singles within W give TAKE_ALL_GOODS windows with eight followers,
+  // prompt and delayed, while the input is offered every cycle and the output
+  // is held back at random.
+  task automatic test_eight_followers_backpressure();
+    run_config     config_;
+    stream_builder builder;
+    deferred_run   run;
+    longint        t;
+    config_ = new();
+    config_.window = 262;
+    config_.delay_ticks = 32;
+    config_.policy = TAKE_ALL_GOODS;
+    config_.separation = 1;
+    config_.ready_percent = 40 + $urandom_range(0, 20);
+    builder = new();
+    t = base_time(config_.seed_coarse) + 2000;
+    for (int cluster = 0; cluster < 300; cluster++) begin
+      int first_module;
+      first_module = $urandom_range(0, 23);
+      for (int i = 0; i < 9; i++)
+        builder.add(t + 20 * i, (first_module + 2 * i) % 24, $urandom_range(0, 255),
+                    $urandom_range(0, 4095));
+      t += 4 * TICK;
+    end
+    run_and_check(config_, builder.singles, "eight_followers_backpressure", run);
+    if (run.model.prompt_multiples < 300 * 7)
+      $fatal(1, "eight_followers_backpressure: only %0d prompt multiples",
+             run.model.prompt_multiples);
+    if (run.stall_cycles == 0) $fatal(1, "eight_followers_backpressure: the input never stalled");
+  endtask
+
   // 200 openers well within D, so the first 128 fill the delay buffer
   task automatic test_delay_overflow();
     run_config     config_;
@@ -1222,6 +1289,8 @@ module tb_coinc;
       "marks": test_marks();
       "drain": test_drain();
       "throughput": test_throughput();
+      "rate_take_all": test_rate_take_all();
+      "eight_followers_backpressure": test_eight_followers_backpressure();
       "gates": test_gates();
       "delay_overflow": test_delay_overflow();
       default: $fatal(1, "unknown test %s", name);
