@@ -100,6 +100,7 @@ module tb_coinc;
     int     tail_cycles      = 20;
     longint tail_bound       = -1;
     bit     gates            = 0;
+    int     gate_start       = 300;
   endclass
 
   // Reference model written from the rules of the specification, on
@@ -455,7 +456,7 @@ module tb_coinc;
       first_offer_cycle = -1;
       last_take_cycle = -1;
       last_progress = 0;
-      foreach (gate_next[i]) gate_next[i] = 300 + $urandom_range(0, 400);
+      foreach (gate_next[i]) gate_next[i] = config_.gate_start + $urandom_range(0, 400);
       vif.gate_in = '0;
 
       forever begin
@@ -530,7 +531,7 @@ module tb_coinc;
         bound_history.push_back(effective);
 
         // gate inputs, well apart so that no edge merges into a held one
-        if (config_.gates && bound_valid && !closed) begin
+        if (config_.gates && (bound_valid || cycle >= config_.gate_start) && !closed) begin
           foreach (gate_next[i]) begin
             if (cycle >= gate_next[i]) begin
               gate_edge_t gate_edge;
@@ -662,6 +663,15 @@ module tb_coinc;
           earliest = bound_history[gate_edge.cycle>3?gate_edge.cycle-3 : 0] >>> 10;
           latest = bound_history[gate_edge.cycle + 5 < bound_history.size() ?
                                  gate_edge.cycle + 5 : bound_history.size() - 1] >>> 10;
+          // an edge before the first bound carries the first bound
+          if (bound_history[gate_edge.cycle] < 0) begin
+            int first;
+            first = gate_edge.cycle;
+            while (first < bound_history.size() - 1 && bound_history[first] < 0) first++;
+            earliest = bound_history[first] >>> 10;
+            latest = bound_history[first + 5 < bound_history.size() ?
+                                   first + 5 : bound_history.size() - 1] >>> 10;
+          end
           coarse = longint'(word[39:0]);
           if (coarse < earliest || coarse > latest)
             $fatal(
@@ -1225,6 +1235,27 @@ module tb_coinc;
     if (run.stall_cycles == 0) $fatal(1, "eight_followers_backpressure: the input never stalled");
   endtask
 
+  // Edges before the stream has a bound wait for it and carry its time.
+  task automatic test_gates_before_bound();
+    run_config     config_;
+    stream_builder builder;
+    deferred_run   run;
+    int            early_edges;
+    config_ = random_config(KILL_MULTIPLES);
+    config_.gates = 1;
+    config_.gate_start = 5;
+    config_.bound_lag_cycles = 250;
+    config_.ready_percent = 80;
+    builder = new();
+    builder.random_traffic(3000, base_time(config_.seed_coarse) + 100 * TICK, 1500, 300, 0, 5, 0,
+                           MARK_TICKS * TICK, base_time(config_.seed_coarse));
+    config_.delay_ticks = fitting_delay(builder.singles, config_.delay_ticks, config_.window);
+    run_and_check(config_, builder.singles, "gates_before_bound", run);
+    early_edges = 0;
+    foreach (run.gate_edges[e]) if (run.gate_edges[e].cycle < config_.bound_lag_cycles) early_edges++;
+    if (early_edges == 0) $fatal(1, "gates_before_bound: no edge came before the bound");
+  endtask
+
   // 200 openers well within D, so the first 128 fill the delay buffer
   task automatic test_delay_overflow();
     run_config     config_;
@@ -1292,6 +1323,7 @@ module tb_coinc;
       "rate_take_all": test_rate_take_all();
       "eight_followers_backpressure": test_eight_followers_backpressure();
       "gates": test_gates();
+      "gates_before_bound": test_gates_before_bound();
       "delay_overflow": test_delay_overflow();
       default: $fatal(1, "unknown test %s", name);
     endcase
