@@ -608,13 +608,9 @@ module tb_hist;
   always @(posedge clk) begin
     if (bus.rst_n) begin
       if (dut.forward_fire) forwards++;
-      if (dut.head_forward && bus.m_axi_bvalid && dut.table_entry == dut.write_head_reg[$clog2(
-              dut.WRITES
-          )-1:0])
+      if (dut.head_forward && bus.m_axi_bvalid && dut.table_entry == dut.write_head_index)
         forward_matched_at_response++;
-      if (dut.forward_fire && bus.m_axi_bvalid && dut.forward_source == dut.write_head_reg[$clog2(
-              dut.WRITES
-          )-1:0])
+      if (dut.forward_fire && bus.m_axi_bvalid && dut.forward_source == dut.write_head_index)
         forward_taken_at_response++;
       if (dut.tail_held) forward_tail_waits++;
     end
