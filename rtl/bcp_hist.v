@@ -147,24 +147,24 @@ module bcp_hist #(
   end
 
   // slots
-  reg [ STATE_W-1:0] slot_state_reg     [0:SLOTS-1];
-  reg [ STATE_W-1:0] slot_state_next    [0:SLOTS-1];
-  reg [  WORD_W-1:0] slot_word_reg      [0:SLOTS-1];
-  reg [  WORD_W-1:0] slot_word_next     [0:SLOTS-1];
-  reg [   SLOTS-1:0] slot_negative_reg;
-  reg [   SLOTS-1:0] slot_negative_next;
-  reg [COUNTS_W-1:0] slot_count_reg     [0:SLOTS-1];
-  reg [COUNTS_W-1:0] slot_count_next    [0:SLOTS-1];
-  reg [ WRITE_W-1:0] slot_source_reg    [0:SLOTS-1];
-  reg [ WRITE_W-1:0] slot_source_next   [0:SLOTS-1];
-  reg [   SLOTS-1:0] slot_busy;
-  reg [   SLOTS-1:0] slot_forward;
+  reg [SLOTS*STATE_W-1:0] slot_state_reg;
+  reg [SLOTS*STATE_W-1:0] slot_state_next;
+  reg [       WORD_W-1:0] slot_word_reg      [0:SLOTS-1];
+  reg [       WORD_W-1:0] slot_word_next     [0:SLOTS-1];
+  reg [        SLOTS-1:0] slot_negative_reg;
+  reg [        SLOTS-1:0] slot_negative_next;
+  reg [     COUNTS_W-1:0] slot_count_reg     [0:SLOTS-1];
+  reg [     COUNTS_W-1:0] slot_count_next    [0:SLOTS-1];
+  reg [      WRITE_W-1:0] slot_source_reg    [0:SLOTS-1];
+  reg [      WRITE_W-1:0] slot_source_next   [0:SLOTS-1];
+  reg [        SLOTS-1:0] slot_busy;
+  reg [        SLOTS-1:0] slot_forward;
 
   always @* begin : slot_flags
     integer slot;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_busy[slot]    = (slot_state_reg[slot] != SLOT_FREE);
-      slot_forward[slot] = (slot_state_reg[slot] == SLOT_FORWARD);
+      slot_busy[slot]    = (slot_state_reg[slot*STATE_W+:STATE_W] != SLOT_FREE);
+      slot_forward[slot] = (slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_FORWARD);
     end
   end
 
@@ -223,8 +223,8 @@ module bcp_hist #(
 
       // A slot applied in this cycle or settling after its apply takes no
       // merge, so the head waits until the new table entry can be read.
-      slot_open[slot] = ((slot_state_reg[slot] == SLOT_READ) ||
-                         (slot_state_reg[slot] == SLOT_FORWARD)) &&
+      slot_open[slot] = ((slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_READ) ||
+                         (slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_FORWARD)) &&
           (slot_negative_reg[slot] == head_negative_reg) && !slot_full[slot] &&
           !(apply_fire && (apply_slot == slot[SLOT_W-1:0]));
     end
@@ -254,17 +254,19 @@ module bcp_hist #(
     integer lane;
     lane = 0;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_state_next[slot] = slot_state_reg[slot];
+      slot_state_next[slot*STATE_W+:STATE_W] = slot_state_reg[slot*STATE_W+:STATE_W];
       slot_word_next[slot] = slot_word_reg[slot];
       slot_negative_next[slot] = slot_negative_reg[slot];
       slot_count_next[slot] = slot_count_reg[slot];
       slot_source_next[slot] = slot_source_reg[slot];
 
-      if (slot_state_reg[slot] == SLOT_SETTLE) slot_state_next[slot] = SLOT_FREE;
-      if (apply_fire && (apply_slot == slot[SLOT_W-1:0])) slot_state_next[slot] = SLOT_SETTLE;
+      if (slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_SETTLE)
+        slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
+      if (apply_fire && (apply_slot == slot[SLOT_W-1:0]))
+        slot_state_next[slot*STATE_W+:STATE_W] = SLOT_SETTLE;
 
       if (head_allocate && (free_slot == slot[SLOT_W-1:0])) begin
-        slot_state_next[slot] = head_forward ? SLOT_FORWARD : SLOT_READ;
+        slot_state_next[slot*STATE_W+:STATE_W] = head_forward ? SLOT_FORWARD : SLOT_READ;
         slot_word_next[slot] = head_word_reg;
         slot_negative_next[slot] = head_negative_reg;
         slot_source_next[slot] = table_entry;
@@ -531,15 +533,14 @@ module bcp_hist #(
   assign unused_rows = {fifo_rows, table_read[TABLE_W-1:DATA_W]};
 
   // control registers
-  always @(posedge clk) begin : control
-    integer slot;
+  always @(posedge clk) begin
     if (!rst_n) begin
-      fifo_write_pointer_reg <= {FIFO_POINTER_W{1'b0}};
-      fifo_read_pointer_reg  <= {FIFO_POINTER_W{1'b0}};
-      fifo_count_reg         <= {FIFO_COUNT_W{1'b0}};
-      fifo_settle_reg        <= 1'b0;
-      head_valid_reg         <= 1'b0;
-      for (slot = 0; slot < SLOTS; slot = slot + 1) slot_state_reg[slot] <= SLOT_FREE;
+      fifo_write_pointer_reg    <= {FIFO_POINTER_W{1'b0}};
+      fifo_read_pointer_reg     <= {FIFO_POINTER_W{1'b0}};
+      fifo_count_reg            <= {FIFO_COUNT_W{1'b0}};
+      fifo_settle_reg           <= 1'b0;
+      head_valid_reg            <= 1'b0;
+      slot_state_reg            <= {SLOTS{SLOT_FREE}};
       ar_valid_reg              <= 1'b0;
       read_turn_reg             <= 1'b0;
       write_busy_reg            <= {WRITES{1'b0}};
@@ -556,8 +557,8 @@ module bcp_hist #(
       fifo_count_reg         <= fifo_count_next;
       fifo_settle_reg        <= fifo_push;
       head_valid_reg         <= head_valid_next;
-      for (slot = 0; slot < SLOTS; slot = slot + 1) slot_state_reg[slot] <= slot_state_next[slot];
-      ar_valid_reg <= ar_valid_next;
+      slot_state_reg         <= slot_state_next;
+      ar_valid_reg           <= ar_valid_next;
       if (m_axi_rvalid && forward_ready && !write_full && !tail_held)
         read_turn_reg <= !read_turn_reg;
       write_busy_reg            <= write_busy_next;

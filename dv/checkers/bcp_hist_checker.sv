@@ -28,7 +28,7 @@ module bcp_hist_checker #(
     input logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count,
     input logic                            head_valid,
     input logic [               SLOTS-1:0] slot_busy,
-    input logic [                     1:0] slot_state           [ SLOTS],
+    input logic [             2*SLOTS-1:0] slot_state_bits,
     input logic [         `BCP_ADDR_W-4:0] slot_word            [ SLOTS],
     input logic [                    15:0] slot_count           [ SLOTS],
     input logic [      $clog2(WRITES)-1:0] slot_source          [ SLOTS],
@@ -68,6 +68,11 @@ module bcp_hist_checker #(
   localparam logic [1:0] SLOT_FORWARD = 2'd2;
   localparam logic [1:0] SLOT_SETTLE = 2'd3;
   localparam int WRITE_W = $clog2(WRITES);
+
+  logic [1:0] slot_state[SLOTS];
+
+  always_comb
+    for (int slot = 0; slot < SLOTS; slot++) slot_state[slot] = slot_state_bits[2*slot+:2];
 
   logic                    idle_state;
   logic                    duplicate_slot;
@@ -457,7 +462,7 @@ bind bcp_hist bcp_hist_checker #(
     .fifo_count           (fifo_count_reg),
     .head_valid           (head_valid_reg),
     .slot_busy            (slot_busy),
-    .slot_state           (slot_state_reg),
+    .slot_state_bits      (slot_state_reg),
     .slot_word            (slot_word_reg),
     .slot_count           (slot_count_reg),
     .slot_source          (slot_source_reg),

@@ -201,10 +201,10 @@ module bcp_hist_formal (
       (fifo_second[WORD_W+2:3] == tracked_word) && (fifo_second[2:1] == tracked_lane);
   assign head_tracked = dut.head_valid_reg && (dut.head_word_reg == tracked_word) &&
       (dut.head_lane_reg == tracked_lane);
-  assign slot_gathering[0] = (dut.slot_state_reg[0] == SLOT_READ) ||
-      (dut.slot_state_reg[0] == SLOT_FORWARD);
-  assign slot_gathering[1] = (dut.slot_state_reg[1] == SLOT_READ) ||
-      (dut.slot_state_reg[1] == SLOT_FORWARD);
+  assign slot_gathering[0] = (dut.slot_state_reg[1:0] == SLOT_READ) ||
+      (dut.slot_state_reg[1:0] == SLOT_FORWARD);
+  assign slot_gathering[1] = (dut.slot_state_reg[3:2] == SLOT_READ) ||
+      (dut.slot_state_reg[3:2] == SLOT_FORWARD);
   assign slot_first_held = (slot_gathering[0] && dut.slot_word_reg[0] == tracked_word) ?
       dut.slot_count_reg[0][tracked_lane*COUNT_W+:COUNT_W] : 0;
   assign slot_second_held = (slot_gathering[1] && dut.slot_word_reg[1] == tracked_word) ?
@@ -228,8 +228,8 @@ module bcp_hist_formal (
   wire       order_first;
   wire       order_second;
 
-  assign read_slots   = (dut.slot_state_reg[0] == SLOT_READ) + (dut.slot_state_reg[1] == SLOT_READ);
-  assign order_first  = dut.order.storage_reg[dut.order.read_pointer_reg];
+  assign read_slots   = (dut.slot_state_reg[1:0] == SLOT_READ) + (dut.slot_state_reg[3:2] == SLOT_READ);
+  assign order_first = dut.order.storage_reg[dut.order.read_pointer_reg];
   assign order_second = dut.order.storage_reg[!dut.order.read_pointer_reg];
 
   always @(posedge clk) begin
@@ -252,7 +252,7 @@ module bcp_hist_formal (
       assert (dut.order.count_reg == read_slots);
       assert (dut.order.write_pointer_reg ==
               (dut.order.read_pointer_reg ^ (dut.order.count_reg == 2'd1)));
-      assert (dut.order.count_reg == 0 || dut.slot_state_reg[order_first] == SLOT_READ);
+      assert (dut.order.count_reg == 0 || (order_first ? dut.slot_state_reg[3:2] : dut.slot_state_reg[1:0]) == SLOT_READ);
       assert (dut.order.count_reg != 2 || order_first != order_second);
       assert (reads_open_reg <= 2);
       assert (dut.order.count_reg == reads_open_reg + dut.ar_valid_reg);
@@ -269,8 +269,8 @@ module bcp_hist_formal (
 
       // the row written last is held by its settling slot
       assert (!dut.write_settle_reg ||
-              (dut.slot_state_reg[0] == SLOT_SETTLE && dut.slot_word_reg[0] == table_word[!dut.write_tail_reg[0]]) ||
-              (dut.slot_state_reg[1] == SLOT_SETTLE && dut.slot_word_reg[1] == table_word[!dut.write_tail_reg[0]]));
+              (dut.slot_state_reg[1:0] == SLOT_SETTLE && dut.slot_word_reg[0] == table_word[!dut.write_tail_reg[0]]) ||
+              (dut.slot_state_reg[3:2] == SLOT_SETTLE && dut.slot_word_reg[1] == table_word[!dut.write_tail_reg[0]]));
 
       // an older write of a word is followed by the live one
       assert (!(dut.write_busy_reg[0] && !dut.write_live_reg[0]) ||
@@ -279,21 +279,21 @@ module bcp_hist_formal (
               (head_index == 1'b1 && dut.write_live_reg[0] && table_word[0] == table_word[1]));
 
       // a forward slot takes the live write of its word, or one whose B has returned
-      assert (!(dut.slot_state_reg[0] == SLOT_FORWARD) ||
+      assert (!(dut.slot_state_reg[1:0] == SLOT_FORWARD) ||
               ((dut.write_live_reg[dut.slot_source_reg[0]] ||
                 !dut.write_busy_reg[dut.slot_source_reg[0]]) &&
                !(dut.write_live_reg[!dut.slot_source_reg[0]] &&
                  table_word[!dut.slot_source_reg[0]] == dut.slot_word_reg[0])));
-      assert (!(dut.slot_state_reg[1] == SLOT_FORWARD) ||
+      assert (!(dut.slot_state_reg[3:2] == SLOT_FORWARD) ||
               ((dut.write_live_reg[dut.slot_source_reg[1]] ||
                 !dut.write_busy_reg[dut.slot_source_reg[1]]) &&
                !(dut.write_live_reg[!dut.slot_source_reg[1]] &&
                  table_word[!dut.slot_source_reg[1]] == dut.slot_word_reg[1])));
 
       // a read slot has no write of its word in the table
-      assert (!(dut.slot_state_reg[0] == SLOT_READ && |(dut.write_busy_reg &
+      assert (!(dut.slot_state_reg[1:0] == SLOT_READ && |(dut.write_busy_reg &
                 {table_word[1] == dut.slot_word_reg[0], table_word[0] == dut.slot_word_reg[0]})));
-      assert (!(dut.slot_state_reg[1] == SLOT_READ && |(dut.write_busy_reg &
+      assert (!(dut.slot_state_reg[3:2] == SLOT_READ && |(dut.write_busy_reg &
                 {table_word[1] == dut.slot_word_reg[1], table_word[0] == dut.slot_word_reg[1]})));
 
       // forwarding
@@ -301,9 +301,9 @@ module bcp_hist_formal (
       assert ((dut.write_live_reg & ~dut.write_busy_reg) == 2'b00);
       assert (!(dut.read_fire && dut.write_busy_reg[0] && table_word[0] == dut.apply_word));
       assert (!(dut.read_fire && dut.write_busy_reg[1] && table_word[1] == dut.apply_word));
-      assert (!(dut.slot_state_reg[0] == SLOT_FORWARD &&
+      assert (!(dut.slot_state_reg[1:0] == SLOT_FORWARD &&
                 table_word[dut.slot_source_reg[0]] != dut.slot_word_reg[0]));
-      assert (!(dut.slot_state_reg[1] == SLOT_FORWARD &&
+      assert (!(dut.slot_state_reg[3:2] == SLOT_FORWARD &&
                 table_word[dut.slot_source_reg[1]] != dut.slot_word_reg[1]));
     end
   end
