@@ -192,7 +192,6 @@ module bcp_list (
   reg  [   LEN_W-1:0] awlen_reg;
   reg  [   LEN_W-1:0] awlen_next;
   wire [OFFSET_W-1:0] issue_sum;
-  wire [  OFFSET_W:0] issue_excess;
   wire [OFFSET_W-1:0] issue_wrapped;
   wire [ BEATS_W-1:0] boundary_beats;
   wire [ BEATS_W-1:0] burst_beats;
@@ -227,10 +226,10 @@ module bcp_list (
       (bursts_in_flight < BURSTS_MAX[BURST_POINTER_W-1:0]);
   assign aw_handshake = awvalid_reg && m_axi_awready;
 
-  // the sum wraps at LIST_SIZE, found from the borrow of one subtraction
+  // No burst crosses a 128-byte boundary and LIST_SIZE is a multiple of 128,
+  // so a burst ends at LIST_SIZE at the most and only wraps to zero there.
   assign issue_sum = issue_pointer_reg + {{(OFFSET_W - LEN_W - 1) {1'b0}}, {1'b0, awlen_reg} + 1'b1};
-  assign issue_excess = {1'b0, issue_sum} - {1'b0, size_words};
-  assign issue_wrapped = issue_excess[OFFSET_W] ? issue_sum : issue_excess[OFFSET_W-1:0];
+  assign issue_wrapped = (issue_sum == size_words) ? {OFFSET_W{1'b0}} : issue_sum;
 
   always @* begin
     issue_pointer_next = issue_pointer_reg;
@@ -268,7 +267,6 @@ module bcp_list (
   reg  [OFFSET_W-1:0] head_reg;
   reg  [OFFSET_W-1:0] head_next;
   wire [OFFSET_W-1:0] head_sum;
-  wire [  OFFSET_W:0] head_excess;
   wire [OFFSET_W-1:0] head_wrapped;
   (* maybe_unused *)
   wire [         1:0] unused_bresp;
@@ -277,8 +275,7 @@ module bcp_list (
 
   assign head_sum = head_reg + {{(OFFSET_W - LEN_W - 1) {1'b0}},
                                 {1'b0, burst_len_reg[burst_done_pointer_reg[BURST_INDEX_W-1:0]]} + 1'b1};
-  assign head_excess = {1'b0, head_sum} - {1'b0, size_words};
-  assign head_wrapped = head_excess[OFFSET_W] ? head_sum : head_excess[OFFSET_W-1:0];
+  assign head_wrapped = (head_sum == size_words) ? {OFFSET_W{1'b0}} : head_sum;
 
   always @* begin
     head_next = head_reg;

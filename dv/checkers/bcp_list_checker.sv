@@ -21,7 +21,12 @@ module bcp_list_checker (
     input logic [            6:0] read_pointer,
     input logic [            6:0] write_pointer,
     input logic [            2:0] prefetch_count,
-    input logic                   prefetch_push
+    input logic                   prefetch_push,
+    input logic [           28:0] size_words,
+    input logic [           28:0] issue_sum,
+    input logic [           28:0] head_sum,
+    input logic [           28:0] issue_pointer,
+    input logic [           28:0] head_pointer
 );
 
   localparam int FIFO_DEPTH = 64;
@@ -147,6 +152,22 @@ module bcp_list_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       prefetch_push |-> prefetch_count < PREFETCH_DEPTH);
 
+  // A burst ends at LIST_SIZE at the most, so the pointers wrap only by
+  // reaching it exactly.
+  issue_end_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_handshake |-> issue_sum <= size_words)
+  else
+    $error(
+        "burst from word %0d ends at %0d, past the ring of %0d",
+        issue_pointer,
+        issue_sum,
+        size_words
+    );
+
+  head_end_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) b_handshake |-> head_sum <= size_words)
+  else $error("head %0d advances to %0d, past the ring of %0d", head_pointer, head_sum, size_words);
+
   // bursts in flight
   bursts_limit :
   assert property (@(posedge clk) disable iff (!rst_n) bursts_in_flight <= BURSTS_MAX);
@@ -181,5 +202,10 @@ bind bcp_list bcp_list_checker list_checker (
     .read_pointer  (read_pointer_reg),
     .write_pointer (write_pointer_reg),
     .prefetch_count(prefetch_count),
-    .prefetch_push (prefetch_push)
+    .prefetch_push (prefetch_push),
+    .size_words    (size_words),
+    .issue_sum     (issue_sum),
+    .head_sum      (head_sum),
+    .issue_pointer (issue_pointer_reg),
+    .head_pointer  (head_reg)
 );
