@@ -232,6 +232,7 @@ class bcp_dram_model;
   // write never commits ahead of an earlier write with its ID to its address.
   protected function void complete(bcp_dram_write write, longint unsigned cycle);
     int unsigned gap;
+    bit held;
     if (write.data.size() != write.len + 1)
       bcp_error("dram", $sformatf(
                 "write at %h has %0d beats for AWLEN %0d", write.addr, write.data.size(),
@@ -239,12 +240,14 @@ class bcp_dram_model;
     gap = 1 + $urandom_range(response_gap_max, 0);
     write.respond_cycle = cycle + 64'(gap);
     write.commit_cycle = cycle + 64'($urandom_range(gap, 0));
+    held = 0;
     foreach (commits[i])
       if (!commits[i].committed && same_target(commits[i], write) &&
           commits[i].commit_cycle > write.commit_cycle) begin
         write.commit_cycle = commits[i].commit_cycle;
-        ordered_commits++;
+        held = 1;
       end
+    if (held) ordered_commits++;
     if (write.respond_cycle < write.commit_cycle) write.respond_cycle = write.commit_cycle;
     write.resp = 2'b00;
     if (in_ranges(error_ranges, 64'(write.addr), 8 * (64'(write.len) + 1)) ||

@@ -68,7 +68,9 @@ class bcp_test_followers_backpressure extends bcp_hist_test;
 endclass
 
 // DR-22: one word, one bin, hit by a pair every 7 cycles (9.1 M/s offered)
-// for 2,400 pairs with 40-cycle reads and 30 % backpressure.
+// for 2,400 pairs with 40-cycle reads and 30 % backpressure. B responses come
+// up to 33 cycles after the data, so several writes of the word can be in
+// flight and the memory must keep their order.
 class bcp_test_hist_hot_word extends bcp_hist_test;
   int unsigned pairs = 2_400;
   int unsigned spacing = 7;
@@ -81,6 +83,7 @@ class bcp_test_hist_hot_word extends bcp_hist_test;
   function void configure();
     env.links[0].depth = 4096;
     env.links[12].depth = 4096;
+    env.dram.response_gap_max = 32;
   endfunction
 
   // No heartbeats are needed between pairs 7 cycles apart. DELAY_OFS is not a
@@ -135,8 +138,9 @@ class bcp_test_hist_hot_word extends bcp_hist_test;
     offered = 64.0e6 / real'(spacing);
     sustained = last_write > first_write ?
         real'(sb.hist.model.binned_prompts) * 64.0e6 / real'(last_write - first_write) : 0.0;
-    $display("HOT WORD: %0d increments to one bin in %0d writes, offered %0.2f M/s, sustained %0.2f M/s, target 8 M/s",
-             sb.hist.model.binned_prompts, writes, offered * 1.0e-6, sustained * 1.0e-6);
+    $display("HOT WORD: %0d increments to one bin in %0d writes (%0d held to issue order in the memory), offered %0.2f M/s, sustained %0.2f M/s, target 8 M/s",
+             sb.hist.model.binned_prompts, writes, env.dram.ordered_commits, offered * 1.0e-6,
+             sustained * 1.0e-6);
     if (sb.hist.model.final_words.size() != 1 || sb.hist.model.binned_prompts != pairs ||
         sb.hist.model.binned_delays != 0)
       bcp_error(name, $sformatf("%0d words, %0d prompts and %0d delays binned, meant one word and %0d prompts",
