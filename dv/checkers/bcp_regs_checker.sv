@@ -19,7 +19,7 @@ module bcp_regs_checker #(
     input logic                                     lut_done,
     input logic [             `BCP_RUN_STATE_W-1:0] state,
     input logic [`BCP_NUM_MOD*`BCP_RUN_STATE_W-1:0] lane_state,
-    input logic [           7*`BCP_RUN_STATE_W-1:0] unit_state,
+    input logic [`BCP_UNIT_COPIES*`BCP_RUN_STATE_W-1:0] unit_state,
     input logic                                     idle,
     input logic                                     running,
     input logic                                     draining,
@@ -67,7 +67,7 @@ module bcp_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) lane_state == {`BCP_NUM_MOD{state}});
 
   unit_copies_match :
-  assert property (@(posedge clk) disable iff (!rst_n) unit_state == {7{state}});
+  assert property (@(posedge clk) disable iff (!rst_n) unit_state == {`BCP_UNIT_COPIES{state}});
 
   run_start_from_idle :
   assert property (@(posedge clk) disable iff (!rst_n) run_start |-> state == IDLE);
