@@ -49,8 +49,8 @@ in [1, 2^31). The absolute coarse time is rebuilt only where a word carries it
 The coarse timestamp counts this block's own clock, so the block keeps a run
 clock R, a time that advances by 1,024 LSB every cycle. At the start of a run,
 singles and heartbeats wait in the lanes' input registers until R is set. The
-first cycle of the run in which an enabled lane holds a single or a heartbeat
-in its input register is the seed cycle, and that word (the lowest such lane on
+first cycle of the run in which an enabled lane (timed out or not) holds a
+single or a heartbeat in its input register is the seed cycle, and that word (the lowest such lane on
 a tie) is the run's seed. In the cycle after the seed cycle R equals the seed's
 time, and from then on every lane checks its words against R. Link error words
 do not wait for R and never seed it.
@@ -380,8 +380,8 @@ merge once its sorter is empty. Lanes close at the start of the drain (the edge
 at which RUN = 0 takes effect), at a timeout, or at the start of a run when
 disabled. A run word still in the input register at the start of the drain is
 checked, counted and stored or dropped as a run word, and the lane closes after
-it has left the register. A lane offers at most one single every two cycles,
-and after its head leaves, its bound stays at that head's time for one cycle.
+it has left the register. A lane offers its earliest entry to the merge while
+that entry is at or below B, and shows B as its bound otherwise.
 
 Merge
 -----
