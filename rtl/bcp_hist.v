@@ -59,7 +59,6 @@ module bcp_hist #(
   localparam [STATE_W-1:0] SLOT_FREE = 2'd0;
   localparam [STATE_W-1:0] SLOT_READ = 2'd1;
   localparam [STATE_W-1:0] SLOT_FORWARD = 2'd2;
-  localparam [STATE_W-1:0] SLOT_SETTLE = 2'd3;
 
   // a lane count at its maximum takes no more increments
   localparam [COUNT_W-1:0] COUNT_FULL = {COUNT_W{1'b1}};
@@ -203,6 +202,10 @@ module bcp_hist #(
   reg  [   SLOTS-1:0] slot_open;
   reg                 free_found;
   reg  [  SLOT_W-1:0] free_slot;
+  reg  [   SLOTS-1:0] slot_equal;
+  reg                 write_settle_reg;
+  reg  [  SLOT_W-1:0] settle_slot_reg;
+  wire                settle_match;
   wire                head_merge;
   wire                head_read;
   wire                head_forward;
@@ -212,7 +215,8 @@ module bcp_hist #(
     integer slot;
     integer lane;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_match[slot] = slot_busy[slot] && (slot_word_reg[slot] == head_word_reg);
+      slot_equal[slot] = (slot_word_reg[slot] == head_word_reg);
+      slot_match[slot] = slot_busy[slot] && slot_equal[slot];
 
       slot_full[slot]  = 1'b0;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -221,8 +225,7 @@ module bcp_hist #(
           slot_full[slot] = 1'b1;
       end
 
-      // A slot applied in this cycle or settling after its apply takes no
-      // merge, so the head waits until the new table entry can be read.
+      // a slot applied in this cycle takes no merge
       slot_open[slot] = ((slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_READ) ||
                          (slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_FORWARD)) &&
           (slot_negative_reg[slot] == head_negative_reg) && !slot_full[slot] &&
@@ -242,9 +245,16 @@ module bcp_hist #(
     end
   end
 
+  // A slot is free again in the cycle after its apply, while its table row
+  // still settles. The slot word register still holds the word then, so the
+  // head waits on it until the row can be read.
+  assign settle_match = write_settle_reg && slot_equal[settle_slot_reg];
+
   assign head_merge = head_valid_reg && |(slot_match & slot_open);
-  assign head_read = head_valid_reg && !(|slot_match) && !table_match && free_found && ar_open;
-  assign head_forward = head_valid_reg && !(|slot_match) && table_match && free_found;
+  assign head_read = head_valid_reg && !(|slot_match) && !settle_match && !table_match &&
+      free_found && ar_open;
+  assign head_forward = head_valid_reg && !(|slot_match) && !settle_match && table_match &&
+      free_found;
   assign head_allocate = head_read || head_forward;
   assign head_take = head_merge || head_allocate;
 
@@ -260,10 +270,8 @@ module bcp_hist #(
       slot_count_next[slot] = slot_count_reg[slot];
       slot_source_next[slot] = slot_source_reg[slot];
 
-      if (slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_SETTLE)
-        slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
       if (apply_fire && (apply_slot == slot[SLOT_W-1:0]))
-        slot_state_next[slot*STATE_W+:STATE_W] = SLOT_SETTLE;
+        slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
 
       if (head_allocate && (free_slot == slot[SLOT_W-1:0])) begin
         slot_state_next[slot*STATE_W+:STATE_W] = head_forward ? SLOT_FORWARD : SLOT_READ;
@@ -341,7 +349,6 @@ module bcp_hist #(
   reg  [WRITE_POINTER_W-1:0] write_data_pointer_next;
   reg  [WRITE_POINTER_W-1:0] write_head_reg;
   reg  [WRITE_POINTER_W-1:0] write_head_next;
-  reg                        write_settle_reg;
   wire [ WRITES*TABLE_W-1:0] table_rows;
   wire [        TABLE_W-1:0] table_read;
   reg  [         WORD_W-1:0] write_word                 [0:WRITES-1];
@@ -584,6 +591,7 @@ module bcp_hist #(
       slot_source_reg[slot] <= slot_source_next[slot];
     end
     slot_negative_reg <= slot_negative_next;
+    settle_slot_reg   <= apply_slot;
     ar_word_reg       <= ar_word_next;
   end
 

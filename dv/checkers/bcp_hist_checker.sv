@@ -58,7 +58,8 @@ module bcp_hist_checker #(
     input logic [        $clog2(WRITES):0] write_address_pointer,
     input logic [        $clog2(WRITES):0] write_data_pointer,
     input logic                            write_settle,
-    input logic [       $clog2(SLOTS)-1:0] apply_slot
+    input logic [       $clog2(SLOTS)-1:0] apply_slot,
+    input logic [       $clog2(SLOTS)-1:0] settle_slot
 );
 
   localparam int LANES = 4;
@@ -66,7 +67,6 @@ module bcp_hist_checker #(
   localparam int TOTAL_W = 32;
   localparam logic [1:0] SLOT_READ = 2'd1;
   localparam logic [1:0] SLOT_FORWARD = 2'd2;
-  localparam logic [1:0] SLOT_SETTLE = 2'd3;
   localparam int WRITE_W = $clog2(WRITES);
 
   logic [1:0] slot_state[SLOTS];
@@ -85,6 +85,7 @@ module bcp_hist_checker #(
   logic [$clog2(WRITES):0] write_level;
   logic [$clog2(WRITES):0] address_level;
   logic [$clog2(WRITES):0] data_level;
+  logic [$clog2(WRITES):0] ready_level;
   logic [     TOTAL_W-1:0] slot_held;
   logic [     TOTAL_W-1:0] held;
   int                      busy_slots;
@@ -111,6 +112,7 @@ module bcp_hist_checker #(
   assign write_level = write_tail - write_head;
   assign address_level = write_address_pointer - write_head;
   assign data_level = write_data_pointer - write_head;
+  assign ready_level = write_level - ($clog2(WRITES) + 1)'(write_settle);
 
   // structure
   always_comb begin
@@ -263,7 +265,7 @@ module bcp_hist_checker #(
 
   write_pointers_ordered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      address_level <= write_level && data_level <= write_level);
+      address_level <= ready_level && data_level <= ready_level);
 
   write_channels_match_bus :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -273,11 +275,9 @@ module bcp_hist_checker #(
   // the row pushed last is held by its settling slot
   write_settles_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_push |=> write_settle && slot_state[$past(
+      write_push |=> write_settle && settle_slot == $past(
       apply_slot
-  )] == SLOT_SETTLE && slot_word[$past(
-      apply_slot
-  )] == $past(
+  ) && slot_word[settle_slot] == $past(
       apply_word
   ));
 
@@ -492,5 +492,6 @@ bind bcp_hist bcp_hist_checker #(
     .write_address_pointer(write_address_pointer_reg),
     .write_data_pointer   (write_data_pointer_reg),
     .write_settle         (write_settle_reg),
-    .apply_slot           (apply_slot)
+    .apply_slot           (apply_slot),
+    .settle_slot          (settle_slot_reg)
 );

@@ -32,7 +32,6 @@ module bcp_hist_formal (
   localparam [1:0] SLOT_FREE = 2'd0;
   localparam [1:0] SLOT_READ = 2'd1;
   localparam [1:0] SLOT_FORWARD = 2'd2;
-  localparam [1:0] SLOT_SETTLE = 2'd3;
 
   // reset in the first cycle only
   reg rst_n = 1'b0;
@@ -217,11 +216,13 @@ module bcp_hist_formal (
   wire [1:0] table_level;
   wire [1:0] address_level;
   wire [1:0] data_level;
+  wire [1:0] ready_level;
 
   assign head_index = dut.write_head_reg[0];
   assign table_level = dut.write_tail_reg - dut.write_head_reg;
   assign address_level = dut.write_address_pointer_reg - dut.write_head_reg;
   assign data_level = dut.write_data_pointer_reg - dut.write_head_reg;
+  assign ready_level = dut.write_ready_tail - dut.write_head_reg;
 
   // read queue
   wire [1:0] read_slots;
@@ -261,16 +262,15 @@ module bcp_hist_formal (
       assert (table_level <= 2);
       assert (dut.write_busy_reg[head_index] == (table_level != 0));
       assert (dut.write_busy_reg[!head_index] == (table_level == 2));
-      assert (address_level <= table_level && data_level <= table_level);
+      assert (address_level <= ready_level && data_level <= ready_level);
       assert (addresses_open_reg == address_level && data_open_reg == data_level);
       assert (dut.writes.g_behavioral.write_pending_reg == dut.write_settle_reg);
       assert (!dut.write_settle_reg || (table_level != 0 &&
               dut.writes.g_behavioral.write_row_reg == !dut.write_tail_reg[0]));
 
-      // the row written last is held by its settling slot
+      // the slot of the row written last still holds its word
       assert (!dut.write_settle_reg ||
-              (dut.slot_state_reg[1:0] == SLOT_SETTLE && dut.slot_word_reg[0] == table_word[!dut.write_tail_reg[0]]) ||
-              (dut.slot_state_reg[3:2] == SLOT_SETTLE && dut.slot_word_reg[1] == table_word[!dut.write_tail_reg[0]]));
+              dut.slot_word_reg[dut.settle_slot_reg] == table_word[!dut.write_tail_reg[0]]);
 
       // an older write of a word is followed by the live one
       assert (!(dut.write_busy_reg[0] && !dut.write_live_reg[0]) ||
