@@ -254,6 +254,9 @@ module bcp_coverage (
       logic repeat_hit;
       window_t next_pending[$];
 
+      // block variables are static, so the queue is emptied by hand
+      next_pending.delete();
+
       // the singles before this one
       repeat_hit = 1'b0;
       foreach (recent_time[i]) begin
@@ -315,9 +318,15 @@ module bcp_coverage (
   int unsigned recent_transfer_sum;
   logic [31:0] last_single_time[LANES];
   logic [31:0] earlier_single_time[LANES];
+  int unsigned lane_singles[LANES];
   logic closed_lane[LANES];
   logic seeded;
   logic [31:0] run_clock;
+
+  // the range check of the specification against the rebuilt run clock
+  function automatic logic in_range(input logic [31:0] word_time);
+    return reaches(word_time + RANGE_LIMIT, run_clock, 2 * RANGE_LIMIT - 1);
+  endfunction
   logic [`BCP_RUN_STATE_W-1:0] previous_state;
 
   always @(posedge clk) begin
@@ -330,6 +339,7 @@ module bcp_coverage (
         transfers_now++;
         if (s_axis_tuser[8*lane+6+:2] == `BCP_KIND_SINGLE) begin
           singles_now++;
+          lane_singles[lane]++;
           earlier_single_time[lane] = last_single_time[lane];
           last_single_time[lane] = s_axis_tdata[64*lane+:32];
         end
@@ -350,10 +360,11 @@ module bcp_coverage (
         end
     end
 
-    // one module silent while the others burst
+    // one module sends no single while the others burst, heartbeats go on
     total_singles += singles_now;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (!rst_n || !running || !module_en[lane] || (s_axis_tvalid[lane] && s_axis_tready[lane])) begin
+      if (!rst_n || !running || !module_en[lane] || (s_axis_tvalid[lane] && s_axis_tready[lane] &&
+                                                      s_axis_tuser[8*lane+6+:2] == `BCP_KIND_SINGLE)) begin
         quiet_cycles[lane] = 0;
         singles_at_quiet_start[lane] = total_singles;
       end else begin
@@ -382,15 +393,19 @@ module bcp_coverage (
 
     // lane timeouts and drops
     for (int lane = 0; lane < LANES; lane++) begin
-      if (!rst_n || !active) closed_lane[lane] = 1'b0;
+      if (!rst_n || !active) begin
+        closed_lane[lane]  = 1'b0;
+        lane_singles[lane] = 0;
+      end
       if (rst_n && timeout[lane]) begin
         lane_event = LANE_TIMEOUT;
         lane_cover.sample();
       end
       if (rst_n && drop[lane]) begin
         if (closed_lane[lane]) lane_event = LANE_CLOSED_DROP;
-        else if (seeded && (!reaches(last_single_time[lane] + RANGE_LIMIT, run_clock, 2 * RANGE_LIMIT - 1) ||
-                            !reaches(earlier_single_time[lane] + RANGE_LIMIT, run_clock, 2 * RANGE_LIMIT - 1)))
+        else if (seeded && lane_singles[lane] != 0 &&
+                 (!in_range(last_single_time[lane]) ||
+                  (lane_singles[lane] > 1 && !in_range(earlier_single_time[lane]))))
           lane_event = LANE_RANGE_DROP;
         else lane_event = LANE_LATE_DROP;
         lane_cover.sample();
@@ -465,7 +480,7 @@ module bcp_coverage (
   end
 
   // reset in mid-traffic
-  logic previous_rst_n;
+  logic previous_rst_n = 1'b0;
 
   always @(posedge clk) begin
     if (previous_rst_n && !rst_n) begin
