@@ -11,6 +11,7 @@ Every run keeps its full output in build/logs/<bench>-<test>-<seed>.log
 
 import argparse
 import concurrent.futures
+import json
 import os
 import subprocess
 import sys
@@ -73,6 +74,17 @@ class Bench:
             settings.append(f"COVERAGE_FLAGS={COVERAGE_FLAGS}")
         return settings
 
+    def durations(self):
+        path = os.path.join(self.logs, "durations.json")
+        if not os.path.exists(path):
+            return {}
+        with open(path) as handle:
+            return json.load(handle)
+
+    def keep_durations(self, durations):
+        with open(os.path.join(self.logs, "durations.json"), "w") as handle:
+            json.dump(durations, handle, indent=1, sort_keys=True)
+
     def log_path(self, row):
         return os.path.join(self.logs, "-".join(row[:3]) + ".log")
 
@@ -113,10 +125,15 @@ def run_tests(bench, rows, known, full_output):
             rows = [row for row in rows if row[0] != name]
         else:
             print(f"built {name} ({seconds:.0f} s)")
+    # the longest runs of the last time start first, so that stress48 does not
+    # run alone at the end
+    durations = bench.durations()
+    rows = sorted(rows, key=lambda row: -durations.get("-".join(row[:3]), 0.0))
     jobs = max(1, os.cpu_count() or 1)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         runs = pool.map(lambda row: run_test(bench, row), rows)
         for row, passed, output, seconds in runs:
+            durations["-".join(row[:3])] = seconds
             label = " ".join(row[:3])
             if full_output:
                 print(output, end="" if output.endswith("\n") else "\n")
@@ -131,6 +148,7 @@ def run_tests(bench, rows, known, full_output):
                 for line in target_lines(output):
                     print(f"  {line}")
             results.append((row, passed))
+    bench.keep_durations(durations)
     return results
 
 
