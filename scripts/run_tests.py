@@ -13,6 +13,7 @@ import argparse
 import concurrent.futures
 import json
 import os
+import signal
 import subprocess
 import sys
 import time
@@ -44,17 +45,24 @@ def read_rows(path):
 
 def make(*targets, timeout=None):
     started = time.time()
+    # make runs in its own process group, because a time-out that stopped make
+    # alone would leave the simulator running
+    process = subprocess.Popen(
+        ["make", "-s", *targets],
+        cwd=ROOT,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        start_new_session=True,
+    )
     try:
-        result = subprocess.run(
-            ["make", "-s", *targets],
-            cwd=ROOT,
-            capture_output=True,
-            text=True,
-            timeout=timeout,
-        )
-        output, code = result.stdout + result.stderr, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output, code = f"timed out after {expired.timeout} s", -1
+        output, _ = process.communicate(timeout=timeout)
+        code = process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        output = f"{output}\ntimed out after {timeout} s"
+        code = -1
     return code, output, time.time() - started
 
 
