@@ -160,12 +160,17 @@ def run_tests(bench, rows, known, full_output):
     return results
 
 
-def coverage_report(bench, rows):
-    """Merge the data files of the runs and check the figures; True when it passes."""
+def coverage_report(bench, results):
+    """Merge the data files of the runs and check the figures; True when it passes.
+    A failed run stops before it writes its data, and its failure is counted
+    with the tests, so only a passed run without data fails the coverage."""
+    rows = [row for row, _ in results]
     files = [bench.data_path(row) for row in rows if os.path.exists(bench.data_path(row))]
-    missing = [" ".join(row[:3]) for row in rows if not os.path.exists(bench.data_path(row))]
-    for label in missing:
-        print(f"coverage: no data from {label}")
+    missing = [" ".join(row[:3]) for row, passed in results
+               if passed and not os.path.exists(bench.data_path(row))]
+    for row, passed in results:
+        if not os.path.exists(bench.data_path(row)):
+            print(f"coverage: no data from {' '.join(row[:3])}{'' if passed else ', which failed'}")
     if not files:
         print("coverage: no data files")
         return False
@@ -254,7 +259,7 @@ def main():
 
     if args.mode != "tests":
         started = time.time()
-        ok = coverage_report(bench, rows)
+        ok = coverage_report(bench, results)
         print(f"{'PASS' if ok else 'FAIL'} coverage ({time.time() - started:.0f} s)")
         record("coverage report", ok, time.time() - started)
 
