@@ -6,25 +6,16 @@ module bcp_stall_monitor (
     input logic                   coinc_valid,
     input logic [`BCP_WORD_W-1:0] coinc_token,
     input logic                   coinc_ready,
-    input logic                   lor_ready,
-    input logic                   lor_valid,
-    input logic                   hist_ready
+    input logic                   lor_ready
 );
 
-  logic event_offered;
-  logic coinc_held;
-  logic hist_held;
+  logic event_held;
 
-  assign event_offered = coinc_valid && !coinc_token[`BCP_WORD_IS_EVENT_N];
-  assign coinc_held    = event_offered && !coinc_ready && !lor_ready;
-  assign hist_held     = lor_valid && !hist_ready;
+  assign event_held = coinc_valid && !coinc_token[`BCP_WORD_IS_EVENT_N] && !coinc_ready && !lor_ready;
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (event_offered) bcp_monitor_pkg::coinc_offer_cycles <= bcp_monitor_pkg::coinc_offer_cycles + 1;
-      if (coinc_held) bcp_monitor_pkg::coinc_stall_cycles <= bcp_monitor_pkg::coinc_stall_cycles + 1;
-      if (hist_held) bcp_monitor_pkg::hist_hold_cycles <= bcp_monitor_pkg::hist_hold_cycles + 1;
-    end
+    if (rst_n && event_held)
+      bcp_monitor_pkg::coinc_stall_cycles <= bcp_monitor_pkg::coinc_stall_cycles + 1;
   end
 
 endmodule
@@ -35,7 +26,5 @@ bind bcp_top bcp_stall_monitor coinc_stall_monitor (
     .coinc_valid(coinc.m_valid),
     .coinc_token(coinc.m_token),
     .coinc_ready(coinc.m_ready),
-    .lor_ready  (lor.s_ready),
-    .lor_valid  (lor.m_valid),
-    .hist_ready (hist.s_ready)
+    .lor_ready  (lor.s_ready)
 );

@@ -1,23 +1,23 @@
 `include "bcp_defs.vh"
 
 module bcp_coverage (
-    input logic                                 clk,
-    input logic                                 rst_n,
+    input logic                                clk,
+    input logic                                rst_n,
     input logic [`BCP_NUM_MOD*`BCP_DATA_W-1:0] s_axis_tdata,
     input logic [          `BCP_NUM_MOD*8-1:0] s_axis_tuser,
     input logic [            `BCP_NUM_MOD-1:0] s_axis_tvalid,
     input logic [            `BCP_NUM_MOD-1:0] s_axis_tready,
-    input logic                                 m_axi_awvalid,
-    input logic                                 m_axi_awready,
+    input logic                                m_axi_awvalid,
+    input logic                                m_axi_awready,
     input logic [               `BCP_ID_W-1:0] m_axi_bid,
     input logic [                         1:0] m_axi_bresp,
-    input logic                                 m_axi_bvalid,
-    input logic                                 m_axi_bready,
-    input logic                                 m_axi_arvalid,
-    input logic                                 m_axi_arready,
+    input logic                                m_axi_bvalid,
+    input logic                                m_axi_bready,
+    input logic                                m_axi_arvalid,
+    input logic                                m_axi_arready,
     input logic [                         1:0] m_axi_rresp,
-    input logic                                 m_axi_rvalid,
-    input logic                                 m_axi_rready,
+    input logic                                m_axi_rvalid,
+    input logic                                m_axi_rready,
     input logic [        `BCP_RUN_STATE_W-1:0] run_state,
     input logic [            `BCP_NUM_MOD-1:0] module_en,
     input logic [           `BCP_POLICY_W-1:0] policy,
@@ -27,23 +27,23 @@ module bcp_coverage (
     input logic [             `BCP_ADDR_W-1:0] list_head,
     input logic [            `BCP_NUM_MOD-1:0] drop,
     input logic [            `BCP_NUM_MOD-1:0] timeout,
-    input logic                                 coinc_valid,
-    input logic                                 coinc_ready,
+    input logic                                coinc_valid,
+    input logic                                coinc_ready,
     input logic [           `BCP_SINGLE_W-1:0] coinc_single,
-    input logic                                 delay_overflow,
-    input logic                                 hist_valid,
-    input logic                                 hist_ready,
+    input logic                                delay_overflow,
+    input logic                                hist_valid,
+    input logic                                hist_ready,
     input logic [             `BCP_ADDR_W-1:0] hist_address,
-    input logic                                 hist_arvalid,
-    input logic                                 hist_arready,
+    input logic                                hist_arvalid,
+    input logic                                hist_arready,
     input logic [             `BCP_ADDR_W-1:0] hist_araddr,
-    input logic                                 hist_rvalid,
-    input logic                                 hist_rready,
-    input logic                                 hist_awvalid,
-    input logic                                 hist_awready,
+    input logic                                hist_rvalid,
+    input logic                                hist_rready,
+    input logic                                hist_awvalid,
+    input logic                                hist_awready,
     input logic [             `BCP_ADDR_W-1:0] hist_awaddr,
-    input logic                                 hist_bvalid,
-    input logic                                 hist_bready
+    input logic                                hist_bvalid,
+    input logic                                hist_bready
 );
 
   localparam int LANES = `BCP_NUM_MOD;
@@ -104,21 +104,21 @@ module bcp_coverage (
     int          followers;
   } window_t;
 
-  logic          [               31:0] single_time;
-  logic          [`BCP_GXTAL_W-1:0] single_crystal;
-  logic          [               31:0] window;
-  logic                                running;
-  logic                                active;
+  logic          [             31:0] single_time;
+  logic          [ `BCP_GXTAL_W-1:0] single_crystal;
+  logic          [             31:0] window;
+  logic                              running;
+  logic                              active;
 
   // sampled values
-  logic          [   `BCP_POLICY_W-1:0] window_policy;
-  multiplicity_t                        window_multiplicity;
-  edge_t                                edge_kind;
-  same_word_t                           same_word_kind;
-  full_t                                full_kind;
-  lane_event_t                          lane_event;
-  axi_error_t                           error_kind;
-  reset_t                               reset_kind;
+  logic          [`BCP_POLICY_W-1:0] window_policy;
+  multiplicity_t                     window_multiplicity;
+  edge_t                             edge_kind;
+  same_word_t                        same_word_kind;
+  full_t                             full_kind;
+  lane_event_t                       lane_event;
+  axi_error_t                        error_kind;
+  reset_t                            reset_kind;
 
   covergroup window_cg;
     policy_cp: coverpoint window_policy {
@@ -144,8 +144,7 @@ module bcp_coverage (
 
   covergroup edge_cg;
     edge_cp: coverpoint edge_kind {
-      bins delta_t_at_edge = {EDGE_AT};
-      bins delta_t_one_past_edge = {EDGE_PAST};
+      bins delta_t_at_edge = {EDGE_AT}; bins delta_t_one_past_edge = {EDGE_PAST};
     }
   endgroup
 
@@ -220,7 +219,7 @@ module bcp_coverage (
   endfunction
 
   function automatic logic reaches(input logic [31:0] later, input logic [31:0] earlier,
-                                 input logic [31:0] limit);
+                                   input logic [31:0] limit);
     logic [31:0] delta;
     delta = later - earlier;
     return !delta[31] && delta <= limit;
@@ -292,8 +291,9 @@ module bcp_coverage (
       pending = next_pending;
 
       // a new opener
-      if (!repeat_hit && (policy == `BCP_POLICY_TAKE_ALL_GOODS || !opened ||
-                          !reaches(single_time, last_opener_time, window))) begin
+      if (!repeat_hit && (policy == `BCP_POLICY_TAKE_ALL_GOODS || !opened || !reaches(
+              single_time, last_opener_time, window
+          ))) begin
         pending.push_back('{single_time, 0, 0});
         opened = 1'b1;
         last_opener_time = single_time;
@@ -353,11 +353,11 @@ module bcp_coverage (
       run_clock = run_clock + `BCP_RUN_CLOCK_STEP;
     end else begin
       for (int lane = LANES - 1; lane >= 0; lane--)
-        if (module_en[lane] && s_axis_tvalid[lane] && s_axis_tready[lane] &&
+      if (module_en[lane] && s_axis_tvalid[lane] && s_axis_tready[lane] &&
             !s_axis_tuser[8*lane+7]) begin
-          run_clock = s_axis_tdata[64*lane+:32];
-          seeded = 1'b1;
-        end
+        run_clock = s_axis_tdata[64*lane+:32];
+        seeded = 1'b1;
+      end
     end
 
     // one module sends no single while the others burst, heartbeats go on
@@ -403,9 +403,11 @@ module bcp_coverage (
       end
       if (rst_n && drop[lane]) begin
         if (closed_lane[lane]) lane_event = LANE_CLOSED_DROP;
-        else if (seeded && lane_singles[lane] != 0 &&
-                 (!in_range(last_single_time[lane]) ||
-                  (lane_singles[lane] > 1 && !in_range(earlier_single_time[lane]))))
+        else if (seeded && lane_singles[lane] != 0 && (!in_range(
+                last_single_time[lane]
+            ) || (lane_singles[lane] > 1 && !in_range(
+                earlier_single_time[lane]
+            ))))
           lane_event = LANE_RANGE_DROP;
         else lane_event = LANE_LATE_DROP;
         lane_cover.sample();
@@ -430,17 +432,19 @@ module bcp_coverage (
         if (previous_valid && hist_address == previous_address) begin
           same_word_kind = SAME_WORD_QUEUED;
           foreach (writes_in_flight[i])
-            if (writes_in_flight[i] == hist_address) same_word_kind = SAME_WORD_WRITE_AWAITING_B;
+          if (writes_in_flight[i] == hist_address) same_word_kind = SAME_WORD_WRITE_AWAITING_B;
           foreach (reads_in_flight[i])
-            if (reads_in_flight[i] == hist_address) same_word_kind = SAME_WORD_READ_IN_FLIGHT;
+          if (reads_in_flight[i] == hist_address) same_word_kind = SAME_WORD_READ_IN_FLIGHT;
           same_word_cover.sample();
         end
         previous_address = hist_address;
         previous_valid   = 1'b1;
       end
       if (!active) previous_valid = 1'b0;
-      if (hist_rvalid && hist_rready && reads_in_flight.size() != 0) void'(reads_in_flight.pop_front());
-      if (hist_bvalid && hist_bready && writes_in_flight.size() != 0) void'(writes_in_flight.pop_front());
+      if (hist_rvalid && hist_rready && reads_in_flight.size() != 0)
+        void'(reads_in_flight.pop_front());
+      if (hist_bvalid && hist_bready && writes_in_flight.size() != 0)
+        void'(writes_in_flight.pop_front());
       if (hist_arvalid && hist_arready) reads_in_flight.push_back(hist_araddr);
       if (hist_awvalid && hist_awready) writes_in_flight.push_back(hist_awaddr);
     end
