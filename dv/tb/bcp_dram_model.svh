@@ -64,9 +64,11 @@ class bcp_dram_model;
   int unsigned hazard_reads;
   int unsigned ordered_commits;
   int unsigned bursts_by_id[16];
+  logic [31:0] failed_writes[$];
 
   protected bcp_dram_region_t regions[$];
   protected bcp_dram_region_t error_ranges[$];
+  protected bcp_dram_region_t write_error_ranges[$];
   protected bcp_dram_write aw_wait[$];
   protected bcp_dram_write w_wait[$];
   protected bcp_dram_write w_current;
@@ -101,8 +103,14 @@ class bcp_dram_model;
     error_ranges.push_back('{"error", base, size});
   endfunction
 
+  // writes to these addresses get error_resp on B, reads are answered normally
+  function void add_write_error_range(longint unsigned base, longint unsigned size);
+    write_error_ranges.push_back('{"write error", base, size});
+  endfunction
+
   function void clear_error_ranges();
     error_ranges.delete();
+    write_error_ranges.delete();
   endfunction
 
   // backdoor
@@ -251,6 +259,7 @@ class bcp_dram_model;
     if (write.respond_cycle < write.commit_cycle) write.respond_cycle = write.commit_cycle;
     write.resp = 2'b00;
     if (in_ranges(error_ranges, 64'(write.addr), 8 * (64'(write.len) + 1)) ||
+        in_ranges(write_error_ranges, 64'(write.addr), 8 * (64'(write.len) + 1)) ||
         bcp_chance(write_error_percent))
       write.resp = error_resp;
     commits.push_back(write);
@@ -265,6 +274,7 @@ class bcp_dram_model;
     bursts_by_id[write.id]++;
     if (write.resp != 2'b00) begin
       write_errors++;
+      failed_writes.push_back(write.addr);
       return;
     end
     foreach (write.data[i]) begin

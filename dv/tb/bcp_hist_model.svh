@@ -342,9 +342,13 @@ class bcp_hist_scoreboard;
   int unsigned sentinel_count = 48;
   int unsigned report_limit = 12;
 
+  // words whose final bins depend on timing, left out of the bin and sum checks
+  bit loose_words[longint unsigned];
+
   // results of the last check
   int unsigned mismatches;
   int unsigned words_checked;
+  int unsigned words_loose;
   int unsigned hist_writes;
   longint      set_sums[2];
   int unsigned most_in_flight;
@@ -519,6 +523,7 @@ class bcp_hist_scoreboard;
     longint expected_sums[2];
     mismatches = 0;
     words_checked = 0;
+    words_loose = 0;
     hist_writes = env.dram.bursts_by_id[`BCP_ID_HIST] - writes_at_load;
     if (most_in_flight > 8) error($sformatf("%0d histogram writes in flight", most_in_flight));
     if (bad_read_ids != 0) error($sformatf("%0d reads with an ARID other than 1", bad_read_ids));
@@ -535,6 +540,7 @@ class bcp_hist_scoreboard;
     end
 
     set_sums = '{0, 0};
+    expected_sums = '{0, 0};
     foreach (model.final_words[addr]) begin
       logic [63:0] seen;
       logic [63:0] start;
@@ -542,6 +548,13 @@ class bcp_hist_scoreboard;
       seen = env.dram.peek(addr);
       start = model.initial_word(addr);
       set = 64'(32'(addr) - model.base) >= model.set_bytes() ? 1 : 0;
+      if (loose_words.exists(addr)) begin
+        words_loose++;
+        for (int lane = 0; lane < 4; lane++)
+          expected_sums[set] -= signed_bin(model.final_words[addr], lane, set) -
+                                signed_bin(start, lane, set);
+        continue;
+      end
       words_checked++;
       for (int lane = 0; lane < 4; lane++) begin
         set_sums[set] += signed_bin(seen, lane, set) - signed_bin(start, lane, set);
@@ -563,9 +576,8 @@ class bcp_hist_scoreboard;
         error($sformatf("histogram write of %h to %h, a word no increment maps to",
                         env.dram.beats[i].data, env.dram.beats[i].addr));
 
-    expected_sums[0] = longint'(model.binned_prompts) - longint'(model.saturated_prompts);
-    expected_sums[1] = 0;
-    if (model.separate) expected_sums[1] = longint'(model.binned_delays) - longint'(model.saturated_delays);
+    expected_sums[0] += longint'(model.binned_prompts) - longint'(model.saturated_prompts);
+    if (model.separate) expected_sums[1] += longint'(model.binned_delays) - longint'(model.saturated_delays);
     else expected_sums[0] -= longint'(model.binned_delays) - longint'(model.saturated_delays);
     for (int set = 0; set < 2; set++)
       if (set_sums[set] != expected_sums[set])
@@ -573,8 +585,8 @@ class bcp_hist_scoreboard;
                         set_sums[set], expected_sums[set]));
 
     bcp_info(name, $sformatf(
-             "%0d prompts and %0d delays binned, %0d out of range, %0d saturated, %0d words in %0d writes (at most %0d in flight), sums %0d/%0d",
+             "%0d prompts and %0d delays binned, %0d out of range, %0d saturated, %0d words (%0d loose) in %0d writes (at most %0d in flight), sums %0d/%0d",
              model.binned_prompts, model.binned_delays, model.out_of_range, model.saturated,
-             words_checked, hist_writes, most_in_flight, set_sums[0], set_sums[1]));
+             words_checked, words_loose, hist_writes, most_in_flight, set_sums[0], set_sums[1]));
   endtask
 endclass

@@ -93,6 +93,7 @@ class bcp_scoreboard;
   protected bit   unread[longint unsigned];
   protected logic [63:0] gates[$];
   protected int   mismatches;
+  protected int unsigned errors_at_start;
 
   function new(bcp_env env);
     this.env = env;
@@ -182,6 +183,7 @@ class bcp_scoreboard;
     head = tail;
     max_unread = 0;
     full_seen = 0;
+    errors_at_start = env.dram.read_errors + env.dram.write_errors;
     env.start_run();
     foreach (holding[lane]) holding[lane] = 0;
     leave_at.delete();
@@ -308,6 +310,8 @@ class bcp_scoreboard;
     model.leave_at = leave_at;
     model.predict();
     hist.predict(model);
+    model.counter[BCP_CNT_BUS_ERRORS] = env.dram.read_errors + env.dram.write_errors -
+                                        errors_at_start;
     if (model.ambiguous_timeouts != 0)
       error($sformatf("%0d kept words came where a timeout may or may not have happened; the stimulus is ambiguous",
                       model.ambiguous_timeouts));
