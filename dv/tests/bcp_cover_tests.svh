@@ -145,6 +145,13 @@ class bcp_test_reset_draining extends bcp_hist_test;
     @(env.sys.cb);
     env.sys.cb.rst_n <= 1'b0;
     stopped.aborted = 1;
+
+    // DONE waits for every B response, so an open transaction shows the drain
+    // still in progress when the block takes the reset
+    if (env.dram.idle())
+      bcp_error(name, "no AXI transaction open as rst_n fell, so the drain may have ended");
+    bcp_info(name, $sformatf("rst_n falls %0d cycles after RUN = 0 with AXI transactions open",
+                             bcp_cycle() - stopped.stop_cycle));
     foreach (env.links[i])
       env.links[i].add_word(bcp_cycle() + 2,
                             bcp_heartbeat_word(50'((env.time_base + bcp_cycle()) << 10)));
