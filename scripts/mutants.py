@@ -22,12 +22,14 @@ WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 
+# The sorter is drawn with the ingress share because it is most of an ingress
+# lane. Calibration also holds one, so its rows are caught by either unit.
 UNIT_FILES = {
-    "ingress": ["rtl/bcp_ingress.v"],
-    "merge": ["rtl/bcp_merge_node.v", "rtl/bcp_merge.v"],
+    "ingress": ["rtl/bcp_ingress.v", "rtl/bcp_sorter.v"],
+    "merge": ["rtl/bcp_merge*.v"],
     "calib": ["rtl/bcp_calib.v"],
     "coinc": ["rtl/bcp_coinc*.v"],
-    "lor": ["rtl/bcp_lor.v"],
+    "lor": ["rtl/bcp_lor*.v"],
     "hist": ["rtl/bcp_hist*.v"],
     "list": ["rtl/bcp_list.v"],
     "regs_axi": ["rtl/bcp_regs*.v", "rtl/bcp_axi.v"],
@@ -135,7 +137,10 @@ def draw(unit, count, test, more=False):
         pools[kind] = [
             place for place in pools[kind] if line_text(place) not in taken
         ]
-    control = (count + 1) // 2
+    # new rows restore the unit's split, half control rounded up
+    control_drawn = sum(1 for row in drawn if row["class"] == "control")
+    control = (len(drawn) + count + 1) // 2 - control_drawn
+    control = max(0, min(count, control))
     picks = [("control", place) for place in shuf(pools["control"], control)]
     picks += [("data", place) for place in shuf(pools["data"], count - len(picks))]
     if len(picks) < count:
@@ -241,7 +246,8 @@ def run(units):
         sys.exit("mutants: more than two waivers")
     if not rows:
         sys.exit("mutants: no rows to run")
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    # every job builds a whole testbench, and the machine is shared
+    jobs = int(os.environ.get("MUTANT_JOBS", "2"))
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict, detail in pool.map(run_one, rows):
