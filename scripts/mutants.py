@@ -204,10 +204,16 @@ def run_one(row):
     if not apply(row, tree):
         return row, "line gone", ""
     bench, test, seed = row["test"].split(":")
+    # unoptimized C++ builds in about half the time, and one test run does not
+    # repay the optimizer
+    command = ["make", "-s", f"build-{bench}", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+    if bench == "common":
+        # the common bench has one binary per configuration, and only the one
+        # under test is built
+        binary = os.path.join(tree, "build", "common", test, "Vtb")
+        command = ["make", "-s", "-C", "dv/unit/common", f"BUILD_DIR={os.path.dirname(os.path.dirname(binary))}", binary]
     build = subprocess.run(
-        # unoptimized C++ builds in about half the time, and one test run
-        # does not repay the optimizer
-        ["make", "-s", f"build-{bench}", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"],
+        command,
         cwd=tree,
         capture_output=True,
         text=True,
