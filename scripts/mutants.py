@@ -7,6 +7,9 @@ repository under build/mutants/, never to rtl/ itself.
   mutants.py draw UNIT COUNT TEST     draw COUNT lines of UNIT once with shuf
   mutants.py add UNIT COUNT TEST      draw COUNT more, for rows whose line is gone
   mutants.py run [UNIT ...]           apply each row to a copy and run its test
+  mutants.py prove ID                 eqy proof of a waived row, dv/mutants/ID.eqy
+
+A waiver holds only while its row survives and its eqy proof passes.
 """
 
 import concurrent.futures
@@ -239,6 +242,31 @@ def run_one(row):
     return row, "no verdict", output[-400:]
 
 
+def prove(row):
+    script = os.path.join(ROOT, "dv", "mutants", f"{row['id']}.eqy")
+    if not os.path.exists(script):
+        return False, f"no proof script dv/mutants/{row['id']}.eqy"
+    tree = os.path.join(WORK, f"{row['id']}-eqy")
+    shutil.rmtree(tree, ignore_errors=True)
+    for side in ["gold", "gate"]:
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(tree, side, "rtl"))
+    if not apply(row, os.path.join(tree, "gate")):
+        return False, "line gone"
+    try:
+        result = subprocess.run(
+            ["eqy", "-f", "-j", "2", "-d", "proof", script],
+            cwd=tree,
+            capture_output=True,
+            text=True,
+            timeout=1800,
+        )
+    except (OSError, subprocess.TimeoutExpired) as error:
+        return False, f"eqy did not finish: {error}"
+    output = result.stdout + result.stderr
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in output
+    return proved, output[-600:]
+
+
 def run(units):
     rows = [row for row in read_table() if not units or row["unit"] in units]
     waived = {}
@@ -258,11 +286,12 @@ def run(units):
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict, detail in pool.map(run_one, rows):
             if verdict == "survived" and row["id"] in waived:
-                verdict = "waived"
-                detail = waived[row["id"]]
+                proved, log = prove(row)
+                verdict = "waived" if proved else "unproved"
+                detail = waived[row["id"]] if proved else log
             outcome[row["id"]] = verdict
             print(f"{row['id']} {row['unit']:8} {verdict:11} {row['file']}:{row['line']}")
-            if verdict in ("build error", "line gone", "waived"):
+            if verdict in ("build error", "line gone", "waived", "unproved"):
                 print(detail)
     killed = sum(1 for verdict in outcome.values() if verdict in ("killed", "waived"))
     failed = len(outcome) - killed
@@ -277,6 +306,14 @@ def main():
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(sys.argv[2:])
+    if len(sys.argv) == 3 and sys.argv[1] == "prove":
+        rows = [row for row in read_table() if row["id"] == sys.argv[2]]
+        if not rows:
+            sys.exit(f"mutants: no row {sys.argv[2]}")
+        proved, log = prove(rows[0])
+        print(log)
+        print(f"{sys.argv[2]} {'proved equivalent' if proved else 'not proved'}")
+        return 0 if proved else 1
     sys.exit(__doc__)
 
 
