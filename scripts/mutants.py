@@ -194,8 +194,7 @@ ENVIRONMENT = dict(
 )
 
 
-def run_one(row):
-    tree = os.path.join(WORK, row["id"])
+def copy_tree(tree):
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
     for part in ["rtl", "dv", "mk", "Makefile"]:
@@ -204,26 +203,23 @@ def run_one(row):
             shutil.copytree(source, os.path.join(tree, part))
         else:
             shutil.copy(source, tree)
-    if not apply(row, tree):
-        return row, "line gone", ""
-    bench, test, seed = row["test"].split(":")
+
+
+def build(tree, bench, test):
     # unoptimized C++ builds in about half the time, and one test run does not
     # repay the optimizer
     command = ["make", "-s", f"build-{bench}", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
     if bench == "common":
         # the common bench has one binary per configuration, and only the one
         # under test is built
-        binary = os.path.join(tree, "build", "common", test, "Vtb")
-        command = ["make", "-s", "-C", "dv/unit/common", f"BUILD_DIR={os.path.dirname(os.path.dirname(binary))}", binary]
-    build = subprocess.run(
-        command,
-        cwd=tree,
-        capture_output=True,
-        text=True,
-        env=ENVIRONMENT,
-    )
-    if build.returncode != 0:
-        return row, "build error", build.stdout[-2000:] + build.stderr[-2000:]
+        build_dir = os.path.join(tree, "build", "common")
+        binary = os.path.join(build_dir, test, "Vtb")
+        command = ["make", "-s", "-C", "dv/unit/common", f"BUILD_DIR={build_dir}", binary]
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True, env=ENVIRONMENT)
+    return result.returncode == 0, result.stdout[-2000:] + result.stderr[-2000:]
+
+
+def execute(tree, bench, test, seed):
     try:
         result = subprocess.run(
             ["make", "-s", "run-one", f"BENCH={bench}", f"TEST={test}", f"SEED={seed}"],
@@ -233,13 +229,48 @@ def run_one(row):
             timeout=900,
         )
     except subprocess.TimeoutExpired:
-        return row, "time-out", ""
+        return "time-out", ""
     output = result.stdout + result.stderr
     if result.returncode == 0 and f"TEST {test} PASSED" in output:
-        return row, "survived", output[-400:]
+        return "passed", output[-400:]
     if "%Fatal" in output or "%Error" in output:
-        return row, "killed", output[-400:]
-    return row, "no verdict", output[-400:]
+        return "failed", output[-400:]
+    return "no verdict", output[-400:]
+
+
+def run_one(row):
+    tree = os.path.join(WORK, row["id"])
+    copy_tree(tree)
+    if not apply(row, tree):
+        return row, "line gone", ""
+    bench, test, seed = row["test"].split(":")
+    built, log = build(tree, bench, test)
+    if not built:
+        return row, "build error", log
+    verdict, output = execute(tree, bench, test, seed)
+    verdict = {"passed": "survived", "failed": "killed"}.get(verdict, verdict)
+    return row, verdict, output
+
+
+# A kill counts only where the same test passes on the unmutated RTL.
+def baseline(rows, jobs):
+    tree = os.path.join(WORK, "baseline")
+    copy_tree(tree)
+    tests = sorted({row["test"] for row in rows})
+
+    def bench_of(name):
+        bench, test, _ = name.split(":")
+        return bench, test if bench == "common" else ""
+
+    def check(name):
+        bench, test, seed = name.split(":")
+        ok, log = built[bench_of(name)]
+        return execute(tree, bench, test, seed) if ok else ("build error", log)
+
+    builds = sorted({bench_of(name) for name in tests})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        built = dict(zip(builds, pool.map(lambda key: build(tree, *key), builds)))
+        return dict(zip(tests, pool.map(check, tests)))
 
 
 def prove(row):
@@ -283,8 +314,18 @@ def run(units):
     # every job builds a whole testbench, and the machine is shared
     jobs = int(os.environ.get("MUTANT_JOBS", "2"))
     outcome = {}
+    reference = baseline(rows, jobs)
+    for name, (verdict, detail) in reference.items():
+        if verdict != "passed":
+            print(f"baseline {name} {verdict}")
+            print(detail)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, detail in pool.map(run_one, rows):
+        usable = [row for row in rows if reference[row["test"]][0] == "passed"]
+        for row in rows:
+            if row not in usable:
+                outcome[row["id"]] = "no baseline"
+                print(f"{row['id']} {row['unit']:8} {'no baseline':11} {row['file']}:{row['line']}")
+        for row, verdict, detail in pool.map(run_one, usable):
             if verdict == "survived" and row["id"] in waived:
                 proved, log = prove(row)
                 verdict = "waived" if proved else "unproved"
