@@ -206,6 +206,13 @@ def copy_tree(tree):
 
 
 def build(tree, bench, test):
+    # The synthesis front end must read the design as well, because the
+    # simulation build only warns on faults such as an index out of range.
+    command = ["yosys", "-q", "-p", "read_slang -f rtl/bcp.f --top bcp_top"]
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
+    if result.returncode != 0:
+        return False, result.stdout[-2000:] + result.stderr[-2000:]
+
     # unoptimized C++ builds in about half the time, and one test run does not
     # repay the optimizer
     command = ["make", "-s", f"build-{bench}", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
