@@ -16,6 +16,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -227,18 +228,23 @@ def build(tree, bench, test):
 
 
 def execute(tree, bench, test, seed):
+    # The test runs in its own process group, so that a time-out stops the
+    # simulator as well as make.
+    process = subprocess.Popen(
+        ["make", "-s", "run-one", f"BENCH={bench}", f"TEST={test}", f"SEED={seed}"],
+        cwd=tree,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        start_new_session=True,
+    )
     try:
-        result = subprocess.run(
-            ["make", "-s", "run-one", f"BENCH={bench}", f"TEST={test}", f"SEED={seed}"],
-            cwd=tree,
-            capture_output=True,
-            text=True,
-            timeout=900,
-        )
+        output, _ = process.communicate(timeout=900)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return "time-out", ""
-    output = result.stdout + result.stderr
-    if result.returncode == 0 and f"TEST {test} PASSED" in output:
+    if process.returncode == 0 and f"TEST {test} PASSED" in output:
         return "passed", output[-400:]
     if "%Fatal" in output or "%Error" in output:
         return "failed", output[-400:]
