@@ -274,14 +274,17 @@ def main():
                 text=True,
             )
             print(result.stdout + result.stderr)
+            row_failures = 0
             for line in result.stdout.splitlines():
                 fields = line.split()
                 if len(fields) >= 3 and fields[0].startswith("M"):
                     if fields[2] in ("killed", "waived"):
                         checks_passed += 1
                     else:
-                        checks_failed += 1
-            if result.returncode != 0 and "killed" not in result.stdout:
+                        row_failures += 1
+            checks_failed += row_failures
+            # a run that fails without naming a row failed as a whole
+            if result.returncode != 0 and row_failures == 0:
                 checks_failed += 1
         stages.append(("mutants", time.time() - started))
         for stage, seconds in stages:
