@@ -186,7 +186,8 @@ are top-level tests of ``dv/tests/tests.list``.
        youngest entry for its word, and an entry keeps its data until a
        forward that matched it has taken it, even when its B arrives in that
        cycle.
-     - ``hist_hot_word``, ``hist_write_pending``
+     - ``hist_hot_word``, ``hist_write_pending``, histogram bench
+       ``hot_word`` and ``forward_at_response``, ``make formal`` (tracker)
    * - DR-23
      - While the merge stalled on a silent lane, heartbeats raised a lane bound
        146,456 LSB above a stored single. Its 18-bit time was then rebuilt

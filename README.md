@@ -20,23 +20,28 @@ IHP SG13G2 at 64 MHz, with a class-based SystemVerilog testbench in Verilator.
 The specification is `doc/interface.rst`, and the design review table is
 `doc/design_review.rst`. Software uses `sw/bcp_regs.h`.
 
+
 ## Features
 
 | Unit | Module | Contents |
 |---|---|---|
-| ingress | `bcp_ingress` (24) | input register, 8-entry sorter with 18-bit time, lane bound from heartbeats and singles, late and range drops, span wait, link timeout, module enable |
-| merge | `bcp_merge`, `bcp_merge_node` | 23 registered nodes carrying head, bound and closed flag, one single a cycle |
-| calibration | `bcp_calib` | 6,144-entry gain and offset SRAM, energy window, offset, 8-entry re-sort |
-| coincidence | `bcp_coinc` | prompt and delayed windows, fan, repeat hits, the three policies, 128-entry delay buffer, time marks, gate words |
+| ingress | `bcp_ingress` (24) | input register, 8-entry sorter with 18-bit keys held in place and ordered by rank, lane bound from heartbeats and singles, late drops against the bound, range drops against the run clock, span wait, link timeout, module enable |
+| merge | `bcp_merge`, `bcp_merge_node` | 23 registered nodes carrying head, bound and closed flag in 27-bit time, the 32-bit time rebuilt after the root, one single a cycle |
+| calibration | `bcp_calib` | 6,144-entry gain and offset SRAM, energy window, offset, 8-entry re-sort on the common sorter |
+| coincidence | `bcp_coinc` and `bcp_coinc_*` | recent-singles buffer stored once with narrow copies for the window decisions, prompt and delayed windows, fan, repeat hits with narrow history, the three policies (MAX_ENERGY by a comparison tree), 128-entry delay buffer with a two-entry prefetch, time marks, gate words |
 | LOR binning | `bcp_lor` | sinogram view, radial and plane, ToF bins from an edge ladder, word address |
-| histogrammer | `bcp_hist` | 32-entry increment FIFO, 8 read-modify-write slots with merging, write table, saturation |
+| histogrammer | `bcp_hist`, `bcp_hist_lane` | 32-entry increment FIFO, 8 read-modify-write slots with merging, write table with forwarding to a word whose write awaits B, saturation |
 | list-mode writer | `bcp_list` | 64-entry FIFO, loss markers, bursts into a ring |
 | AXI master | `bcp_axi` | round-robin write arbiter, W in AW order, B by ID, read path |
-| registers | `bcp_regs` | APB3 register map, table windows, run control, counters, interrupt |
+| registers | `bcp_regs` and `bcp_regs_*` | APB3 register map, table windows, run control with one registered run-state copy for every lane and unit, counters, interrupt |
+| top | `bcp_top` | run seed and run clock, reset gating of the handshakes |
 
 The calibration SRAM (a 2048x64 and a 1024x64 single-port macro), the delay
 buffer (two 2P 256x32 macros) and the list FIFO (two 2P 64x32 macros) are the
-only SRAM macros. Every other array is flops.
+only SRAM macros. Arrays written once and read many times (the sorter entries of
+every lane and of the re-sort, the recent-singles buffer, the plane table, the
+ToF edge ladder, the histogram FIFO and write table) are latch register files
+behind `bcp_latch_rf`, with one clock gate per row. Every other array is flops.
 
 ## Build and test
 
@@ -48,7 +53,7 @@ the OpenROAD flow scripts for `make synth`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and the synthesis build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys: ordering on a 4-input merge, and the 2-slot tracker |
+| `make formal` | SymbiYosys: ordering and exactly-once delivery on a 4-input merge, exactly-once increments and forwarding on a 2-slot tracker |
 | `make test` | every test of `dv/tests/tests.list` on its fixed seed, with the TARGET lines of each |
 | `make test TEST=prompts_rand SEED=11` | one test on one seed, with its full output (`BENCH=` picks the bench where a name repeats) |
 | `make coverage` | the test list on a coverage build of every bench, with the line, branch and cover bin report of `rtl/` |
@@ -100,42 +105,58 @@ unit instances, never inside a unit.
 | `axi_error_cg` | an error response on B with ID 0 (list), on B with ID 1 (histogram) or on R |
 | `reset_cg` | `rst_n` falls while running with link words in the last 64 cycles, while draining, or with an AXI transaction outstanding |
 
+
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Singles lost at 48.9 Mcps, 2.0 M singles, bursts to 4 Mcps a module | 0 (no link overflow, DROPPED 0, SORTER_OVERFLOWS 0) | 0 | `make test TEST=stress48 SEED=1` |
-| Histogram increments sustained in the same run | 9.43 M/s of 9.43 M/s offered | 8 M/s | `make test TEST=stress48 SEED=1` |
-| Cycles in which the LOR and histogram path holds an event word of the coincidence unit, same run | 6,265 | 0 | `make test TEST=stress48 SEED=1` |
-| Delayed count, uncorrelated 2.0 M singles, TAKE_ALL_GOODS | 135,519 against 135,373 predicted (0.11 %) | within 5 % | `make test TEST=stress48 SEED=1` |
-| Decisions at a 64 Mcps burst, TAKE_ALL_GOODS | 52.9 M prompt and 52.9 M delayed a second, singles lost at the links | 64 M/s | `make test TEST=stress48 SEED=1` |
-| Histogrammer capacity, 40-cycle reads, 30 % backpressure | 12.05 M increments/s | 8 M/s | `make test TEST=throughput BENCH=hist` |
-| Standard-cell area, SRAM macros excluded | 5.35 mm2 (3.32 mm2 in a hierarchical mapping without buffers) | 2.0 mm2 | `make synth` |
+| Singles lost at 48.8 Mcps, 2.0 M singles, bursts to 4 Mcps a module | 153 lost at the link buffers (DROPPED 0, SORTER_OVERFLOWS 0) | 0 | `make test TEST=stress48 SEED=1` |
+| Histogram increments sustained in the same run | 9.41 M/s of 9.41 M/s offered | 8 M/s | `make test TEST=stress48 SEED=1` |
+| Cycles in which the LOR and histogram path holds an event word of the coincidence unit, same run | 9,132 | 0 | `make test TEST=stress48 SEED=1` |
+| Delayed count, uncorrelated 2.0 M singles, and decisions at a 64 Mcps burst | not reached, the run stops on its cycle budget (see known issues) | within 5 %, 64 M/s | `make test TEST=stress48 SEED=1` |
+| Histogrammer capacity, random words, 40-cycle reads, 30 % backpressure | 12.04 M increments/s | 8 M/s | `make test TEST=throughput BENCH=hist` |
+| One word incremented back to back, same memory | 22.9 M increments/s | 8 M/s | `make test TEST=hot_word BENCH=hist` |
+| Standard-cell area of the flat netlist, SRAM macros excluded | 3.65 mm2, of which 1.32 mm2 buffers | 2.0 mm2 | `make synth` |
+| Sum of the units, each mapped flat on its own | 2.68 mm2 | 1.93 mm2 | `make synth` |
 | SRAM macros | 1.05 mm2 in 6 macros | | `make synth` |
-| Worst setup slack, slow corner, before placement | -15.3 ns | 0 | `make synth` |
-| Lines of `rtl/` hit by the test list | 782 of 783 (99.9 %) | 90 % | `make coverage` |
-| Branches of `rtl/` hit by the test list | 458 of 458 (100 %) | 90 % | `make coverage` |
-| Cover bins hit | 34 of 36 | all | `make coverage` |
+| Worst setup slack, slow corner, before placement | -31.9 ns | 0 | `make synth` |
+| Lines of `rtl/` hit by the test list | @LINES@ | 90 % | `make coverage` |
+| Branches of `rtl/` hit by the test list | @BRANCHES@ | 90 % | `make coverage` |
+| Cover bins hit | @BINS@ | all | `make coverage` |
+| Mutants of `dv/mutants/mutants.tsv` killed | 29 of 30, and one waived as proved equivalent by eqy | every row killed or proved equivalent, at most two waived | `make mutants` |
 
-Per unit, `make synth` maps ingress (24 lanes) to 1.75 mm2, merge 0.28, calib
-0.13, coinc 0.46, lor 0.28, hist 0.21, list 0.06, axi 0.04 and regs 0.11,
-without buffers. `make formal` proves ordering and exactly-once delivery on a
-4-input merge by k-induction at depth 4, and checks exactly-once increments on
-a 2-slot tracker to depth 16. Of the 30 mutants of `dv/mutants/mutants.tsv`, 27
-run in CI and all are killed but one that is waived as equivalent.
+Per unit, `make synth` gives the areas below, each unit mapped flat on its own
+with the same ABC area script. A lane is the largest item, and its sorter with
+its latch register file takes about 26,600 um2 of it.
+
+| Unit | Area | Limit |
+|---|---|---|
+| ingress, 24 lanes | 1.148 mm2 (47,815 um2 a lane) | 0.72 mm2 (30,000 um2 a lane) |
+| merge | 0.271 mm2 | 0.24 mm2 |
+| calibration | 0.099 mm2 | 0.11 mm2 |
+| coincidence | 0.577 mm2 | 0.29 mm2 |
+| LOR binning | 0.188 mm2 | 0.18 mm2 |
+| histogrammer | 0.164 mm2 | 0.18 mm2 |
+| list writer | 0.052 mm2 | 0.05 mm2 |
+| AXI arbiter | 0.040 mm2 | 0.04 mm2 |
+| registers | 0.110 mm2 | 0.10 mm2 |
+| top glue | 0.025 mm2 | 0.02 mm2 |
+
+`make formal` proves ordering and exactly-once delivery on a 4-input merge by
+k-induction at depth 4, and exactly-once increments with the forwarding and
+write-table invariants on a 2-slot tracker by k-induction at depth 4. Each of
+these properties is also a concurrent assertion in `dv/checkers/bcp_merge_checker.sv`
+and `dv/checkers/bcp_hist_checker.sv`, which run in every Verilator test.
 
 ## Known issues
 
 | Issue | Detail |
 |---|---|
-| Area above target | `make synth` gives 5.35 mm2 of standard cells (3.32 mm2 in a hierarchical mapping without buffers) against 2.0 mm2. Applied so far: SRAM macros for the three named arrays, payload flops without reset, the 18-bit sorter time. The latch register files for small arrays, a narrower coincidence buffer and a smaller ingress lane are not done. |
-| Timing not met | After two rounds of re-pipelining (coincidence unit, ingress input register, registered plane-table address, run-state flags), `make synth` reports -15.3 ns at the slow corner before placement (first run -41.9 ns). The worst paths are the 256:1 read of the LOR plane table, a flop array whose address bits drive about 580 loads unbuffered (-15.3 ns), the coincidence repeat-hit check into the delay-buffer write (-10.2 ns) and the run-state net of the register block into the merge and ingress (-4.1 ns). No placement was run, so the buffering of high-fanout nets is not reflected. |
-| Decision rate at 64 Mcps | The coincidence unit sustains about 0.83 singles a cycle under TAKE_ALL_GOODS, so a 64 Mcps burst backs up into the link buffers (`stress48`, target d). KILL_MULTIPLES and MAX_ENERGY reach 63.1 M/s. `stress48` is listed in `dv/tests/known_issues.list` and runs in CI without failing it. |
-| Coincidence unit held by the histogram path | A monitor bound to `bcp_top` counts the cycles in which `coinc` offers an event word that it cannot hand over while `lor` is not ready. `stress48` counts 6,265 such cycles in its correlated run (about 0.24 % of the run) against a target of 0, so target (b) fails although the increment rate is met. |
-| One hot histogram word | Increments that all hit one word are served at about one per 30 cycles, because a word is held while its write awaits B. A source that concentrates on one word backpressures the links, which can then overflow. |
-| Calibration mutant share not in CI | Mutant M26 survives. Analysis shows it differs only in a state that cannot be reached, but neither eqy nor mcy has proved it, and the two allowed waivers are taken by M07 and M27. |
-| Tracker proof bounded | The exactly-once property of the 2-slot tracker is checked to depth 16 only. An unbounded proof with abc pdr did not finish. |
-| File length | `rtl/bcp_coinc.v` has about 1,000 lines and is not yet split. |
+| Singles lost at 48 Mcps | `stress48` loses 153 singles at the link buffers of its correlated run (target a, which passed before the area rework). With the earlier histogrammer, or with the earlier coincidence unit, the same run loses none, so the two reworked units together back the stream up further in bursts than either alone. |
+| `stress48` stops on its cycle budget | After the uncorrelated run has sent its singles, the test waits for its link models to fall idle and ends on its cycle budget of 6 M cycles, so targets (c) and (d) are not measured. The stream bound keeps following the run clock within about 14 cycles to the end, so the block is still running. The cause is not found yet. With the earlier histogrammer or the earlier coincidence unit the run completes, with the delayed count within 0.4 %. `stress48` is in `dv/tests/known_issues.list`. |
+| Decision rate at 64 Mcps | The coincidence unit takes 0.964 singles a cycle under TAKE_ALL_GOODS in its own bench, because it makes one delayed decision a cycle and each cycle in which the delayed window cannot start adds backlog. A 64 Mcps burst backs up into the link buffers. In a tree with this unit and the earlier histogrammer, `stress48` measured 52.6 M decisions a second for 62.7 Mcps offered. |
+| Coincidence unit held by the histogram path | In the correlated run of `stress48` the LOR and histogram path holds an event word of the coincidence unit for 9,132 cycles (target 0), although the increment rate is met. |
+| Area above target | After the second round (latch register files for the sorters, the recent-singles buffer, the plane table, the edge ladder, the histogram FIFO and write table, the rank-ordered sorter, 27-bit merge times, one recent-singles buffer, run-state copies and payload flops without reset), `make synth` gives 3.65 mm2 for the flat netlist against 2.0 mm2, down from 5.63 mm2 with the same script before the round. 1.32 mm2 of it are buffers that ABC's area script inserts for the wire-load model that the flat design's size selects (500k, about 141 um a net), which mapping each unit on its own does not. The units sum to 2.68 mm2, and ingress, merge, coincidence, LOR, list, registers and glue are over their limits. |
+| Timing not met | `make synth` reports -31.9 ns at the slow corner before placement with the area script, which does not size cells for timing. The worst paths are in the coincidence unit's delay-buffer prefetch, from its count through the delayed decision into the prefetch data (72 stages, fanout 1,056), and in the histogrammer (-4.5 ns, write tail to the saturation count), the APB range check (-3.4 ns) and a lane's TREADY (-1.8 ns). No placement was run. |
 | Not run | `make pnr` and the gate-level simulation from X are not set up. |
-| CI time | On a shared and heavily loaded machine (load average near 30 on 8 cores) the stages took: lint 18 s, elab 37 s, formal 14 min, tests with coverage 11 min with the benches already built (`stress48` alone 10.5 min on the coverage build, the common bench build 8 min when it is needed) and mutants 31 min, of which mutant M19 ran into its 900 s limit. The aim is 30 minutes. `make ci` already runs the tests once, on the coverage build, for both checks. The two sby runs of `make formal` can run at the same time, the 15 common bench models can share one build, and `stress48` can move to the head of `dv/tests/tests.list` so that it does not run alone at the end. |
-| Cover bins missed | No test gets a write error response for the histogram (every test that injects errors into the histogram region fails the read first, and the write is skipped), and no test resets the block while it drains. `make coverage` and `make ci` fail on these bins until such tests exist. |
+| CI time | @CITIME@ |
