@@ -159,4 +159,4 @@ and `dv/checkers/bcp_hist_checker.sv`, which run in every Verilator test.
 | Area above target | After the second round (latch register files for the sorters, the recent-singles buffer, the plane table, the edge ladder, the histogram FIFO and write table, the rank-ordered sorter, 27-bit merge times, one recent-singles buffer, run-state copies and payload flops without reset), `make synth` gives 3.65 mm2 for the flat netlist against 2.0 mm2, down from 5.63 mm2 with the same script before the round. 1.32 mm2 of it are buffers that ABC's area script inserts for the wire-load model that the flat design's size selects (500k, about 141 um a net), which mapping each unit on its own does not. The units sum to 2.68 mm2, and ingress, merge, coincidence, LOR, list, registers and glue are over their limits. |
 | Timing not met | `make synth` reports -31.9 ns at the slow corner before placement with the area script, which does not size cells for timing. The worst paths are in the coincidence unit's delay-buffer prefetch, from its count through the delayed decision into the prefetch data (72 stages, fanout 1,056), and in the histogrammer (-4.5 ns, write tail to the saturation count), the APB range check (-3.4 ns) and a lane's TREADY (-1.8 ns). No placement was run. |
 | Not run | `make pnr` and the gate-level simulation from X are not set up. |
-| CI time | `make ci` took 44 minutes on this machine while other builds and simulations ran beside it: lint, elab and formal under a minute together, the builds and the test list on the coverage build 37 minutes (`stress48` alone 16 minutes, until its cycle budget), and the mutants 7 minutes with a warm compiler cache (about 23 minutes cold). The aim is 30 minutes. |
+| CI time | `bash .ci/run` from a clean clone took 47 minutes on this machine while other jobs ran beside it: lint, elab and formal under a minute together, the builds and the test list on the coverage build 33 minutes (`stress48` alone about 16 minutes, until its cycle budget), and the mutants 13 minutes with a cold compiler cache. It ended with 139 passed, 0 failed. The aim is 30 minutes. |
