@@ -349,11 +349,13 @@ near the range limit can depend on timing. Every single of a run is counted
 once in SINGLES_IN, including dropped ones.
 
 The sorter holds 8 entries in time order, equal times in arrival order. Its
-earliest entry e is released to the merge when e is at or below B. When the
-sorter is full and a single waits in the input register, B rises to e, which is released,
-and the event is counted as a sorter overflow. The waiting single is then
-checked against the new B like any other word, so it can be dropped as late.
-Every released single raises B to its time.
+earliest entry e is released to the merge when e is at or below B. A single
+that passes the range and late checks and finds the sorter full waits in the
+input register. If e is still above B, B rises to e, which is released, and the
+event is counted as a sorter overflow. The waiting single is then checked
+against the new B like any other word, so it can be dropped as late. When e is
+already at or below B, no overflow is counted and the single waits until the
+merge takes e. Every released single raises B to its time.
 
 The sorter stores an 18-bit time and rebuilds the 32-bit time from B, so every
 stored time must lie within 131,071 LSB of B. A word whose time lies more than
