@@ -419,10 +419,11 @@ and is otherwise counted as energy-rejected. The offset is added to the time.
 The offset can put the stream out of order by up to 1,023 LSB, so an 8-entry
 re-sort follows with bound (merge bound - 512 LSB). The merge bound travels
 through the lookup and multiply stages in step with the data. If the re-sort is
-full and its earliest entry is not yet at or below its bound, that entry is
-forced out, and a later single that would go before it is dropped and counted
-as dropped. A single is counted as accepted when it leaves the re-sort. Singles of equal
-calibrated time leave the re-sort in merge order.
+full and a single waits to enter it, its earliest entry is forced out even when
+it is not yet at or below the bound. A later single that would go before an
+entry already released is dropped and counted as dropped. A single is counted
+as accepted when it leaves the re-sort. Singles of equal calibrated time leave
+the re-sort in merge order.
 
 Coincidence
 -----------
