@@ -508,12 +508,15 @@ from T0. It trails the detectors' clock by the link, sorter and merge latency,
 normally less than 64 coarse ticks, and never leads it. A gate word is written
 ahead of the next pair or mark that leaves the unit, so it stands among the
 words decided around its time, and the testbench checks its position no
-closer than that. Per input, gate words keep edge order. Edges are recorded from the start of a
-run until the coincidence unit has finished its drain, and ignored in IDLE. An edge seen before
-the stream has a bound is held, one per input, and stamped with the first bound.
-A pulse shorter than two cycles may be missed, and an edge that comes while the
-previous edge of that input is still held is merged into it (the held word
-takes the new level).
+closer than that. Per input, gate words keep edge order. Edges are recorded from
+the start of a run until the drain ends, and ignored in IDLE. An edge at
+``gate_in`` in the last 8 cycles of the drain may be recorded or missed, and a
+recorded edge always reaches the list of its own run before DONE is set. An
+edge seen before the stream has a bound is held, one per input, and stamped with
+the first bound. A run in which no link delivers a single or a heartbeat has no
+seed and writes no gate word. A pulse shorter than two cycles may be missed,
+and an edge that comes while the previous edge of that input is still held is
+merged into it (the held word takes the new level).
 
 Counters. PROMPTS and DELAYS count pairs emitted by the coincidence unit,
 whether or not the list writer keeps them. PROMPT_MULTIPLES and
