@@ -1050,7 +1050,9 @@ are gated with ``rst_n`` once, in ``bcp_top``.
 the time of the lowest lane that raises ``seed_request``, and from the next
 cycle it drives ``run_clock[31:0]`` with ``run_clock_valid`` high to every lane
 and to the merge, and ``seed_valid`` (a one-cycle pulse) and
-``seed_coarse[39:0]`` to the coincidence unit. Both are cleared in IDLE.
+``seed_coarse[39:0]`` to the coincidence unit. ``seed_coarse`` is valid only
+in the cycle of the ``seed_valid`` pulse, and ``run_clock_valid`` is low in
+IDLE.
 
 ``bcp_ingress`` (parameter ``MODULE_ID``): ``clk``, ``rst_n``,
 ``s_axis_tdata[63:0]``, ``s_axis_tuser[7:0]``, ``s_axis_tvalid``,
@@ -1155,8 +1157,8 @@ words only), ``s_ready``, the increment stream ``m_valid``,
 ``m_negative``, ``m_ready``, the pulse ``out_of_range``, the table port
 ``lut_request``, ``lut_write``, ``lut_addr[7:0]``, ``lut_wdata[8:0]``,
 ``lut_done``, ``lut_rdata[8:0]`` (bit 8 valid, bits 7..0 plane), and
-``idle``. The ToF edges are built in the first cycles of a run, before any
-token can arrive.
+``idle``. The ToF edges are built in the first cycles of a run, and
+``s_ready`` stays low until they are.
 
 ``bcp_hist``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``delay_mode``, the
 increment stream ``s_valid``, ``s_address[31:0]``, ``s_lane[1:0]``,
