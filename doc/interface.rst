@@ -1065,12 +1065,15 @@ bound and not closed. ``seed_request`` is high while ``run_clock_valid`` is low
 and the lane's input register holds a single or a heartbeat of the run, and
 ``seed_time`` is then that word's time.
 
-``bcp_merge_node``: ``clk``, ``rst_n``, ``s_left_valid``,
+``bcp_merge_node`` (parameters ``TIME_W``, ``SINGLE_W`` and
+``SIDES_ARE_NODES``): ``clk``, ``rst_n``, ``s_left_valid``,
 ``s_left_single[51:0]``, ``s_left_ready``, ``s_left_bound[26:0]``,
 ``s_left_bound_valid``, ``s_left_closed``, the same for ``s_right_*``, and
 ``m_valid``, ``m_single``, ``m_ready``, ``m_bound``, ``m_bound_valid``,
 ``m_closed``. The output single, bound, bound valid and closed flag are
-registered.
+registered. A node that holds a single shows that single's time as its bound,
+so a node whose sides are nodes (``SIDES_ARE_NODES`` = 1, every node above the
+leaves) takes each side's bound as its effective bound.
 
 ``bcp_merge``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``run_clock[31:0]``,
 ``run_clock_valid``, ``s_valid[23:0]``, ``s_single[24*52-1:0]``,
@@ -1079,7 +1082,8 @@ registered.
 ``m_ready``, ``m_bound[31:0]``, ``m_bound_valid`` and ``m_closed``, with the
 32-bit times rebuilt after the root.
 
-``bcp_latch_rf`` (parameters ``DEPTH``, ``WIDTH``): ``clk``, ``wr_en``,
+``bcp_latch_rf`` (parameters ``DEPTH``, ``WIDTH`` and ``USE_LATCHES``, which
+selects the latch rows of the synthesis build): ``clk``, ``wr_en``,
 ``wr_addr``, ``wr_data[WIDTH-1:0]``, ``rd_en``, ``rd_addr``,
 ``rd_data[WIDTH-1:0]`` and ``rows[DEPTH*WIDTH-1:0]`` (row i at slice i). It is
 the register file for arrays written once and read many times. A write
