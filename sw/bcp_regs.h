@@ -154,6 +154,8 @@
 #define BCP_COINC_WIN_MAX              1048u
 #define BCP_DELAY_OFS_MIN              2u
 #define BCP_DELAY_OFS_MAX              128u
+#define BCP_POLICY_MIN                 0u
+#define BCP_POLICY_MAX                 2u
 #define BCP_MIN_MOD_SEP_MIN            0u
 #define BCP_MIN_MOD_SEP_MAX            12u
 #define BCP_ENERGY_MIN                 0u
