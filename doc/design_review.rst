@@ -86,7 +86,9 @@ are top-level tests of ``dv/tests/tests.list``.
      - high
      - One prompt and one delayed decision per cycle. Only windows with pairs
        use output cycles.
-     - ``stress48`` (64 Mcps burst), coincidence ``throughput``
+     - ``stress48`` (64 Mcps burst), coincidence ``throughput``. The burst
+       phase of ``stress48`` is not reached at present; see the known issues
+       in the README.
    * - DR-10
      - At 48 Mcps with a 4 ns window and fan 6, randoms and delays alone offer
        8 to 10 M increments/s, more than 8 read-modify-writes serve.
@@ -100,7 +102,8 @@ are top-level tests of ``dv/tests/tests.list``.
      - high
      - The target is checked under TAKE_ALL_GOODS with tau = (W + 1) LSB over
        fan-allowed module pairs.
-     - ``stress48`` (uncorrelated run)
+     - ``stress48`` (uncorrelated run), which is not reached at present; see
+       the known issues in the README.
    * - DR-12
      - Recounted at the library's flop area, the plan came to about 2.2 mm2.
      - high
