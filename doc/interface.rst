@@ -459,7 +459,7 @@ multiple, and that single and any later ones are ignored by it. A window with
 two or more followers is a multiple.
 
 Pairs. A pair of singles is good when their modules differ and their ring
-distance min(|ma - mb|, 24 - |ma - mb|) is at least MIN_MOD_SEP.
+distance ``min(|ma - mb|, 24 - |ma - mb|)`` is at least MIN_MOD_SEP.
 
 .. list-table::
    :header-rows: 1
