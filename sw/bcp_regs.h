@@ -174,6 +174,8 @@
 #define BCP_LUT_ADDR_MAX               255u
 #define BCP_LIST_SIZE_MIN              256u    /* and above LIST_TAIL */
 
+/* LIST_BASE + LIST_SIZE may end at 2^32 but not beyond */
+
 /* alignment in bytes */
 #define BCP_HIST_BASE_ALIGN            8u
 #define BCP_LIST_BASE_ALIGN            128u
