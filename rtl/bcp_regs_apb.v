@@ -107,9 +107,26 @@ module bcp_regs_apb (
   reg                          decode_read_only;
   reg                          decode_idle_only;
   reg                          decode_range_error;
-  wire [             ADDR_W:0] list_end;
-  wire [           ADDR_W-1:0] list_other;
-  wire                         list_beyond;
+  wire [             ADDR_W:0] base_end;
+  wire [             ADDR_W:0] size_end;
+  wire                         base_beyond;
+  wire                         size_beyond;
+  wire                         timeout_error;
+  wire                         coinc_win_error;
+  wire                         delay_ofs_error;
+  wire                         policy_error;
+  wire                         min_mod_sep_error;
+  wire                         energy_error;
+  wire                         cal_address_error;
+  wire                         lut_address_error;
+  wire                         hist_base_error;
+  wire                         radial_bins_error;
+  wire                         tof_bins_error;
+  wire                         tof_bin_w_error;
+  wire                         num_planes_error;
+  wire                         list_base_error;
+  wire                         list_size_error;
+  wire                         list_tail_error;
   wire                         apb_run_refused;
   wire                         apb_table_refused;
   wire                         apb_complete;
@@ -223,11 +240,38 @@ module bcp_regs_apb (
       end
     endcase
   end
+
   // A LIST_BASE or LIST_SIZE write is refused when the ring would pass 2^32,
   // checked against the other register. Ending exactly at 2^32 is allowed.
-  assign list_other = (apb_address == `BCP_REG_LIST_BASE) ? list_size_value : list_base_value;
-  assign list_end = {1'b0, list_other} + {1'b0, s_apb_pwdata};
-  assign list_beyond = list_end[ADDR_W] & (|list_end[ADDR_W-1:0]);
+  assign base_end = {1'b0, list_size_value} + {1'b0, s_apb_pwdata};
+  assign size_end = {1'b0, list_base_value} + {1'b0, s_apb_pwdata};
+  assign base_beyond = base_end[ADDR_W] & (|base_end[ADDR_W-1:0]);
+  assign size_beyond = size_end[ADDR_W] & (|size_end[ADDR_W-1:0]);
+
+  // Every limit is checked on the write data alone, and the address only
+  // picks one result. This keeps the address decode off the adders.
+  assign timeout_error = (s_apb_pwdata > `BCP_LINK_TIMEOUT_MAX);
+  assign coinc_win_error = (s_apb_pwdata < `BCP_COINC_WIN_MIN) |
+      (s_apb_pwdata > `BCP_COINC_WIN_MAX);
+  assign delay_ofs_error = (s_apb_pwdata < `BCP_DELAY_OFS_MIN) |
+      (s_apb_pwdata > `BCP_DELAY_OFS_MAX);
+  assign policy_error = (s_apb_pwdata > `BCP_POLICY_MAX);
+  assign min_mod_sep_error = (s_apb_pwdata > `BCP_MIN_MOD_SEP_MAX);
+  assign energy_error = (s_apb_pwdata > `BCP_ENERGY_MAX);
+  assign cal_address_error = (s_apb_pwdata > `BCP_CAL_ADDR_MAX);
+  assign lut_address_error = (s_apb_pwdata > `BCP_LUT_ADDR_MAX);
+  assign hist_base_error = |s_apb_pwdata[HIST_ALIGN_W-1:0];
+  assign radial_bins_error = (s_apb_pwdata < `BCP_RADIAL_BINS_MIN) |
+      (s_apb_pwdata > `BCP_RADIAL_BINS_MAX);
+  assign tof_bins_error = (s_apb_pwdata < `BCP_TOF_BINS_MIN) | (s_apb_pwdata > `BCP_TOF_BINS_MAX);
+  assign tof_bin_w_error = (s_apb_pwdata < `BCP_TOF_BIN_W_MIN) |
+      (s_apb_pwdata > `BCP_TOF_BIN_W_MAX);
+  assign num_planes_error = (s_apb_pwdata < `BCP_NUM_PLANES_MIN) |
+      (s_apb_pwdata > `BCP_NUM_PLANES_MAX);
+  assign list_base_error = (|s_apb_pwdata[LIST_ALIGN_W-1:0]) | base_beyond;
+  assign list_size_error = (|s_apb_pwdata[LIST_ALIGN_W-1:0]) |
+      (s_apb_pwdata < `BCP_LIST_SIZE_MIN) | (s_apb_pwdata <= list_tail_value) | size_beyond;
+  assign list_tail_error = (|s_apb_pwdata[TAIL_ALIGN_W-1:0]) | (s_apb_pwdata >= list_size_value);
 
   // write rules
   always @* begin
@@ -247,75 +291,66 @@ module bcp_regs_apb (
       `BCP_REG_CONFIG, `BCP_REG_MODULE_EN: decode_idle_only = 1'b1;
       `BCP_REG_LINK_TIMEOUT: begin
         decode_idle_only   = 1'b1;
-        decode_range_error = (s_apb_pwdata > `BCP_LINK_TIMEOUT_MAX);
+        decode_range_error = timeout_error;
       end
       `BCP_REG_COINC_WIN: begin
-        decode_idle_only = 1'b1;
-        decode_range_error = (s_apb_pwdata < `BCP_COINC_WIN_MIN) |
-            (s_apb_pwdata > `BCP_COINC_WIN_MAX);
+        decode_idle_only   = 1'b1;
+        decode_range_error = coinc_win_error;
       end
       `BCP_REG_DELAY_OFS: begin
-        decode_idle_only = 1'b1;
-        decode_range_error = (s_apb_pwdata < `BCP_DELAY_OFS_MIN) |
-            (s_apb_pwdata > `BCP_DELAY_OFS_MAX);
+        decode_idle_only   = 1'b1;
+        decode_range_error = delay_ofs_error;
       end
       `BCP_REG_POLICY: begin
         decode_idle_only   = 1'b1;
-        decode_range_error = (s_apb_pwdata > `BCP_POLICY_MAX);
+        decode_range_error = policy_error;
       end
       `BCP_REG_MIN_MOD_SEP: begin
         decode_idle_only   = 1'b1;
-        decode_range_error = (s_apb_pwdata > `BCP_MIN_MOD_SEP_MAX);
+        decode_range_error = min_mod_sep_error;
       end
       `BCP_REG_E_LO, `BCP_REG_E_HI: begin
         decode_idle_only   = 1'b1;
-        decode_range_error = (s_apb_pwdata > `BCP_ENERGY_MAX);
+        decode_range_error = energy_error;
       end
       `BCP_REG_CAL_ADDR: begin
         decode_idle_only   = 1'b1;
-        decode_range_error = (s_apb_pwdata > `BCP_CAL_ADDR_MAX);
+        decode_range_error = cal_address_error;
       end
       `BCP_REG_LUT_ADDR: begin
         decode_idle_only   = 1'b1;
-        decode_range_error = (s_apb_pwdata > `BCP_LUT_ADDR_MAX);
+        decode_range_error = lut_address_error;
       end
       `BCP_REG_CAL_DATA, `BCP_REG_LUT_DATA: decode_idle_only = 1'b1;
       `BCP_REG_HIST_BASE: begin
         decode_idle_only   = 1'b1;
-        decode_range_error = |s_apb_pwdata[HIST_ALIGN_W-1:0];
+        decode_range_error = hist_base_error;
       end
       `BCP_REG_RADIAL_BINS: begin
-        decode_idle_only = 1'b1;
-        decode_range_error = (s_apb_pwdata < `BCP_RADIAL_BINS_MIN) |
-            (s_apb_pwdata > `BCP_RADIAL_BINS_MAX);
+        decode_idle_only   = 1'b1;
+        decode_range_error = radial_bins_error;
       end
       `BCP_REG_TOF_BINS: begin
-        decode_idle_only = 1'b1;
-        decode_range_error = (s_apb_pwdata < `BCP_TOF_BINS_MIN) |
-            (s_apb_pwdata > `BCP_TOF_BINS_MAX);
+        decode_idle_only   = 1'b1;
+        decode_range_error = tof_bins_error;
       end
       `BCP_REG_TOF_BIN_W: begin
-        decode_idle_only = 1'b1;
-        decode_range_error = (s_apb_pwdata < `BCP_TOF_BIN_W_MIN) |
-            (s_apb_pwdata > `BCP_TOF_BIN_W_MAX);
+        decode_idle_only   = 1'b1;
+        decode_range_error = tof_bin_w_error;
       end
       `BCP_REG_NUM_PLANES: begin
-        decode_idle_only = 1'b1;
-        decode_range_error = (s_apb_pwdata < `BCP_NUM_PLANES_MIN) |
-            (s_apb_pwdata > `BCP_NUM_PLANES_MAX);
+        decode_idle_only   = 1'b1;
+        decode_range_error = num_planes_error;
       end
       `BCP_REG_LIST_BASE: begin
         decode_idle_only   = 1'b1;
-        decode_range_error = (|s_apb_pwdata[LIST_ALIGN_W-1:0]) | list_beyond;
+        decode_range_error = list_base_error;
       end
       `BCP_REG_LIST_SIZE: begin
-        decode_idle_only = 1'b1;
-        decode_range_error = (|s_apb_pwdata[LIST_ALIGN_W-1:0]) |
-            (s_apb_pwdata < `BCP_LIST_SIZE_MIN) | (s_apb_pwdata <= list_tail_value) | list_beyond;
+        decode_idle_only   = 1'b1;
+        decode_range_error = list_size_error;
       end
-      `BCP_REG_LIST_TAIL: begin
-        decode_range_error = (|s_apb_pwdata[TAIL_ALIGN_W-1:0]) | (s_apb_pwdata >= list_size_value);
-      end
+      `BCP_REG_LIST_TAIL: decode_range_error = list_tail_error;
       default: ;
     endcase
   end
