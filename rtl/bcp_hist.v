@@ -189,8 +189,6 @@ module bcp_hist #(
   wire [  DATA_W-1:0] apply_base;
   wire [  DATA_W-1:0] apply_data;
   wire [COUNTS_W-1:0] apply_lost;
-  reg  [ TOTAL_W-1:0] apply_total;
-  reg  [ TOTAL_W-1:0] apply_lost_total;
   wire                write_push;
   wire                write_full;
   wire                table_match;
@@ -460,26 +458,25 @@ module bcp_hist #(
     end
   endgenerate
 
-  always @* begin : apply_sum
-    integer lane;
-    apply_total = {TOTAL_W{1'b0}};
-    apply_lost_total = {TOTAL_W{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      apply_total = apply_total + {{LANE_W{1'b0}}, apply_counts[lane*COUNT_W+:COUNT_W]};
-      apply_lost_total = apply_lost_total + {{LANE_W{1'b0}}, apply_lost[lane*COUNT_W+:COUNT_W]};
-    end
-  end
-
   assign write_push = apply_fire && !apply_error;
 
+  // The lost counts are registered per lane and summed in the next cycle, so
+  // saturated follows the apply by two cycles. A read error loses every count.
+  reg [   COUNTS_W-1:0] lost_reg;
+  reg [   COUNTS_W-1:0] lost_next;
+  reg [    TOTAL_W-1:0] lost_total;
   reg [SATURATED_W-1:0] saturated_reg;
-  reg [SATURATED_W-1:0] saturated_next;
 
   always @* begin
-    saturated_next = {SATURATED_W{1'b0}};
-    if (apply_fire) begin
-      if (apply_error) saturated_next = {{(SATURATED_W - TOTAL_W) {1'b0}}, apply_total};
-      else saturated_next = {{(SATURATED_W - TOTAL_W) {1'b0}}, apply_lost_total};
+    lost_next = {COUNTS_W{1'b0}};
+    if (apply_fire) lost_next = apply_error ? apply_counts : apply_lost;
+  end
+
+  always @* begin : lost_sum
+    integer lane;
+    lost_total = {TOTAL_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lost_total = lost_total + {{LANE_W{1'b0}}, lost_reg[lane*COUNT_W+:COUNT_W]};
     end
   end
 
@@ -557,6 +554,7 @@ module bcp_hist #(
       write_data_pointer_reg    <= {WRITE_POINTER_W{1'b0}};
       write_head_reg            <= {WRITE_POINTER_W{1'b0}};
       write_settle_reg          <= 1'b0;
+      lost_reg                  <= {COUNTS_W{1'b0}};
       saturated_reg             <= {SATURATED_W{1'b0}};
     end else begin
       fifo_write_pointer_reg <= fifo_write_pointer_next;
@@ -575,7 +573,8 @@ module bcp_hist #(
       write_data_pointer_reg    <= write_data_pointer_next;
       write_head_reg            <= write_head_next;
       write_settle_reg          <= write_push;
-      saturated_reg             <= saturated_next;
+      lost_reg                  <= lost_next;
+      saturated_reg             <= {{(SATURATED_W - TOTAL_W) {1'b0}}, lost_total};
     end
   end
 
@@ -606,6 +605,6 @@ module bcp_hist #(
   assign saturated = saturated_reg;
   assign idle = (fifo_count_reg == {FIFO_COUNT_W{1'b0}}) && !head_valid_reg &&
       (slot_busy == {SLOTS{1'b0}}) && (write_busy_reg == {WRITES{1'b0}}) &&
-      (saturated_reg == {SATURATED_W{1'b0}});
+      (lost_reg == {COUNTS_W{1'b0}}) && (saturated_reg == {SATURATED_W{1'b0}});
 
 endmodule

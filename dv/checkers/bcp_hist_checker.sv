@@ -42,7 +42,7 @@ module bcp_hist_checker #(
     input logic                            write_push,
     input logic                            apply_fire,
     input logic                            apply_error,
-    input logic [                     5:0] apply_total,
+    input logic [                    15:0] apply_counts,
     input logic                            forward_fire,
     input logic [       $clog2(SLOTS)-1:0] forward_slot,
     input logic                            read_fire,
@@ -104,6 +104,10 @@ module bcp_hist_checker #(
   logic                    superseded_alone;
   logic                    forward_source_stale;
   logic                    read_slot_pending;
+  logic [             5:0] apply_total;
+  logic                    early_apply_reg;
+  logic                    early_error_reg;
+  logic [             5:0] early_total_reg;
   logic                    last_apply_reg;
   logic                    last_error_reg;
   logic [             5:0] last_total_reg;
@@ -399,15 +403,28 @@ module bcp_hist_checker #(
     end
   end
 
+  always_comb begin
+    apply_total = '0;
+    for (int lane = 0; lane < LANES; lane++)
+    apply_total = apply_total + 6'(apply_counts[lane*COUNT_W+:COUNT_W]);
+  end
+
+  // saturated follows its apply by two cycles
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_apply_reg <= 1'b0;
-      last_error_reg <= 1'b0;
-      last_total_reg <= '0;
+      early_apply_reg <= 1'b0;
+      early_error_reg <= 1'b0;
+      early_total_reg <= '0;
+      last_apply_reg  <= 1'b0;
+      last_error_reg  <= 1'b0;
+      last_total_reg  <= '0;
     end else begin
-      last_apply_reg <= apply_fire;
-      last_error_reg <= apply_error;
-      last_total_reg <= apply_total;
+      early_apply_reg <= apply_fire;
+      early_error_reg <= apply_error;
+      early_total_reg <= apply_total;
+      last_apply_reg  <= early_apply_reg;
+      last_error_reg  <= early_error_reg;
+      last_total_reg  <= early_total_reg;
     end
   end
 
@@ -476,7 +493,7 @@ bind bcp_hist bcp_hist_checker #(
     .write_push           (write_push),
     .apply_fire           (apply_fire),
     .apply_error          (apply_error),
-    .apply_total          (apply_total),
+    .apply_counts         (apply_counts),
     .forward_fire         (forward_fire),
     .forward_slot         (forward_slot),
     .read_fire            (read_fire),
