@@ -22,3 +22,4 @@ include mk/test.mk
 include mk/coverage.mk
 include mk/formal.mk
 include mk/synth.mk
+include mk/pnr.mk

@@ -1,8 +1,12 @@
-export DESIGN_NAME = bcp_top
-export PLATFORM    = ihp-sg13g2
+export PLATFORM = ihp-sg13g2
 
 # the flow runs from build/synth, so every path is absolute
 BCP_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# UNIT picks a layout unit; any other value (a module name for make
+# synth-unit) or none leaves the full block
+BCP_LAYOUT_UNITS = ingress merge calib coinc lor hist list regs
+BCP_UNIT := $(filter $(UNIT),$(BCP_LAYOUT_UNITS))
 
 export VERILOG_FILES = $(addprefix $(BCP_ROOT)/,$(filter-out +% -%,$(file <$(BCP_ROOT)/rtl/bcp.f)))
 export VERILOG_INCLUDE_DIRS = $(BCP_ROOT)/rtl
@@ -27,11 +31,85 @@ BCP_SRAM_MACROS = \
 	RM_IHPSG13_2P_256x32_c2_bm_bist \
 	RM_IHPSG13_2P_64x32_c2
 
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# layout units
+ifeq ($(BCP_UNIT),)
+export DESIGN_NAME = bcp_top
+else
+export DESIGN_NICKNAME = $(BCP_UNIT)
+export CORE_MARGIN = 20
+export MACRO_PLACE_HALO = 20 20
+export PDN_TCL = $(BCP_ROOT)/syn/pdn.tcl
+endif
+
+ifeq ($(BCP_UNIT),ingress)
+export DESIGN_NAME = bcp_ingress
+BCP_SRAM_MACROS =
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+endif
+
+ifeq ($(BCP_UNIT),merge)
+export DESIGN_NAME = bcp_merge
+BCP_SRAM_MACROS =
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+endif
+
+# The two calibration macros are 784 um wide and stack to 963 um, so the die
+# is set by them and the cells take the strip beside them.
+ifeq ($(BCP_UNIT),calib)
+export DESIGN_NAME = bcp_calib
+BCP_SRAM_MACROS = RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist
+export DIE_AREA = 0 0 1250 1100
+export CORE_AREA = 20 20 1230 1080
+export PLACE_DENSITY = 0.55
+endif
+
+ifeq ($(BCP_UNIT),coinc)
+export DESIGN_NAME = bcp_coinc
+BCP_SRAM_MACROS = RM_IHPSG13_2P_256x32_c2_bm_bist
+export DIE_AREA = 0 0 1200 1200
+export CORE_AREA = 20 20 1180 1180
+export PLACE_DENSITY = 0.60
+endif
+
+ifeq ($(BCP_UNIT),lor)
+export DESIGN_NAME = bcp_lor
+BCP_SRAM_MACROS =
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+endif
+
+ifeq ($(BCP_UNIT),hist)
+export DESIGN_NAME = bcp_hist
+BCP_SRAM_MACROS =
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+endif
+
+# the list writer and the AXI arbiter share one layout through a wrapper that
+# connects them as bcp_top does
+ifeq ($(BCP_UNIT),list)
+export DESIGN_NAME = bcp_list_axi
+export VERILOG_FILES += $(BCP_ROOT)/syn/bcp_list_axi.v
+BCP_SRAM_MACROS = RM_IHPSG13_2P_64x32_c2
+export DIE_AREA = 0 0 900 620
+export CORE_AREA = 20 20 880 600
+export PLACE_DENSITY = 0.55
+endif
+
+ifeq ($(BCP_UNIT),regs)
+export DESIGN_NAME = bcp_regs
+BCP_SRAM_MACROS =
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+endif
+
 export ADDITIONAL_LEFS = $(foreach macro,$(BCP_SRAM_MACROS),$(BCP_SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_GDS = $(foreach macro,$(BCP_SRAM_MACROS),$(BCP_SRAM_DIR)/gds/$(macro).gds)
 export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(BCP_SRAM_MACROS),$(BCP_SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
 export ADDITIONAL_TYP_LIBS = $(foreach macro,$(BCP_SRAM_MACROS),$(BCP_SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(BCP_SRAM_MACROS),$(BCP_SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
-
-export CORNERS = slow fast
-export HOLD_SLACK_MARGIN = 0.2

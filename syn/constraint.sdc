@@ -1,4 +1,8 @@
-current_design bcp_top
+if { [info exists ::env(DESIGN_NAME)] } {
+  current_design $::env(DESIGN_NAME)
+} else {
+  current_design bcp_top
+}
 
 set clk_period 15.625
 set input_max [expr {0.30 * $clk_period}]
