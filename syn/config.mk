@@ -42,6 +42,7 @@ export DESIGN_NICKNAME = $(BCP_UNIT)
 export CORE_MARGIN = 20
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(BCP_ROOT)/syn/pdn.tcl
+export POST_FINAL_REPORT_TCL = $(BCP_ROOT)/syn/pnr_final.tcl
 endif
 
 ifeq ($(BCP_UNIT),ingress)
