@@ -23,3 +23,4 @@ include mk/coverage.mk
 include mk/formal.mk
 include mk/synth.mk
 include mk/pnr.mk
+include mk/gl.mk

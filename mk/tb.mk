@@ -28,3 +28,20 @@ $(TB_DIR)/Vbcp_tb_top: $(TB_DEPS)
 
 tb-run: $(TB_DIR)/Vbcp_tb_top
 	$(TB_DIR)/Vbcp_tb_top +TEST=$(TEST) +SEED=$(SEED)
+
+# Gate-level build of the flat netlist in build/gl. Only the port-level
+# checkers are bound, as the units and their ports do not exist in a flat
+# netlist. The C++ is compiled at -O1, because the default optimization of
+# several hundred thousand gates takes far longer than the run it saves.
+GL_TB_DIR ?= $(BUILD_DIR)/gl/tb
+GL_TB_JOBS ?= 2
+GL_TB_SOURCES := dv/tb/bcp_tb_if.sv dv/tb/bcp_monitor_pkg.sv dv/tb/bcp_tb_pkg.sv \
+	dv/checkers/bcp_axis_checker.sv dv/checkers/bcp_axi4_checker.sv \
+	dv/checkers/bcp_apb_checker.sv dv/tb/bcp_tb_top.sv
+GL_TB_DEPS := $(GL_TB_SOURCES) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(wildcard rtl/*.vh)
+
+GL_TB_VERILATOR = verilator --binary --timing --assert -j $(GL_TB_JOBS) --quiet-stats \
+	-MAKEFLAGS "-s OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+	--timescale 1ns/100fs -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY \
+	--x-assign unique --x-initial unique +define+BCP_GATE_LEVEL \
+	-Irtl -Idv/tb --top-module bcp_tb_top -Mdir $(GL_TB_DIR) $(if $(TB_TRACE),--trace-fst)

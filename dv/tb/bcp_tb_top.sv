@@ -145,7 +145,11 @@ module bcp_tb_top;
     $display("TEST %s seed %0d", name, seed);
 
     if ($test$plusargs("TRACE")) begin
+`ifdef BCP_GATE_LEVEL
+      $dumpfile("build/gl/tb/bcp_tb_top.fst");
+`else
       $dumpfile("build/tb/bcp_tb_top.fst");
+`endif
       $dumpvars(0, bcp_tb_top);
     end
 

@@ -61,11 +61,50 @@ the OpenROAD flow scripts for `make synth`.
 | `make synth` | synthesis for IHP SG13G2 with the ABC area script, then `syn/report.sh`: standard-cell area of the flat netlist and of each unit against its limit, the ten worst paths before placement, and a failure on any latch or flop input left untimed |
 | `make synth-unit UNIT=bcp_ingress` | one module alone, parameters at their defaults, mapped as in `make synth`: standard-cell area, cells, flops, latches and clock gates, SRAM macros listed apart |
 | `make ci` | lint, elab, formal, all tests on the coverage build with the coverage check, and the mutant shares, ending with `N passed, N failed` |
+| `make gl-test` | `prompts_rand` on seed 11 on the flat netlist of `make synth` in the Verilator testbench |
+| `make gl-reset-x` | the netlist of `make synth` in Icarus Verilog from X, with a check that every control output is known after reset, and the same check on the RTL |
 
 CI runs `bash .ci/run`, which installs the packages that the checks use and
 calls `make ci`. The full output of every test run is kept in
 `build/logs/<bench>-<test>-<seed>.log` (`build/coverage/logs/` for coverage
 runs).
+
+## Gate-level checks
+
+`make gl-test` and `make gl-reset-x` run on the netlist that `make synth`
+leaves in `build/synth/results/ihp-sg13g2/bcp_top/base/1_2_yosys.v`, and fail
+when it is missing. They are not part of `make ci`. `GL_NETLIST=` names another
+netlist, and `GL_TEST=` and `GL_SEED=` pick another test of the top bench.
+
+For `make gl-test`, Yosys builds every standard cell from the function in its
+typical-corner Liberty file, flattens the cells into `build/gl/bcp_top_flat.v`
+and keeps the SRAM macros and the clock gates as instances. The Liberty file
+describes `sg13g2_lgcp_1` by a statetable, which `read_liberty` skips, so
+`dv/gl/sg13g2_lgcp_1.v` models it as a latch that is transparent while CLK is
+low, followed by an AND gate. Flops come out as edge-triggered registers with
+their reset pins (tied inactive in this netlist), and `sg13g2_dlhq_1` comes out
+as a latch transparent while GATE is high. The macros have behavioral models in
+`dv/gl/` with the port names of the PDK macros. The output register is loaded
+at the clock edge when MEN and REN are high and holds otherwise, and a write
+applies the bit mask. The Verilator build in `build/gl/tb` defines
+`BCP_GATE_LEVEL` and binds only the AXI4-Stream, AXI4 and APB checkers, because
+the units that the other checkers, the coverage and the stall monitor are
+bound to do not exist in a flat netlist. The scoreboard, the models and the
+expected words are those of the RTL build.
+
+For `make gl-reset-x`, Icarus Verilog reads the netlist with the PDK cell models
+and the macro models of `dv/gl/`, so every flop, latch and SRAM word starts at X.
+`dv/gl/bcp_gl_reset_tb.sv` holds `rst_n` low for 4 cycles with every input idle.
+In each of the 16 cycles after `rst_n` rises, starting with the first, it checks
+that these outputs are 0 or 1:
+
+- `s_axis_tready` of all 24 links
+- `m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`, `m_axi_arvalid` and `m_axi_rready`
+- `s_apb_pready` and `s_apb_pslverr`
+- `irq`
+
+It prints every output that is X or Z and fails. The same testbench runs first on
+the RTL with the behavioral RAMs.
 
 ## Coverage
 
