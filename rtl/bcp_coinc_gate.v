@@ -103,6 +103,8 @@ module bcp_coinc_gate #(
     chosen_input,
     held_time_reg[chosen_input]
   };
-  assign pending = |held_reg;
+  // An edge counts as pending in the cycle it is seen, before it is held,
+  // because the drain could otherwise end with its word on the way to the list.
+  assign pending = (|held_reg) | (|edge_seen);
 
 endmodule
