@@ -47,11 +47,13 @@ module bcp_list (
 
   // run start
   reg  [`BCP_RUN_STATE_W-1:0] run_state_reg;
+  wire                        run_idle;
   wire                        run_start;
   wire                        active;
 
+  assign run_idle  = (run_state == `BCP_STATE_IDLE);
   assign run_start = (run_state == `BCP_STATE_RUNNING) && (run_state_reg == `BCP_STATE_IDLE);
-  assign active    = list_en && (run_state != `BCP_STATE_IDLE);
+  assign active    = list_en && !run_idle;
 
   // word fifo pointers, one bit wider than the address
   reg  [FIFO_POINTER_W-1:0] write_pointer_reg;
@@ -103,6 +105,10 @@ module bcp_list (
       marker_pending_next = 1'b0;
       lost_count_next     = 32'd0;
     end
+    if (run_idle) begin
+      marker_pending_next = 1'b0;
+      lost_count_next     = 32'd0;
+    end
   end
 
   // read side
@@ -147,7 +153,7 @@ module bcp_list (
   ) prefetch (
       .clk    (clk),
       .rst_n  (rst_n),
-      .clear  (1'b0),
+      .clear  (run_idle),
       .s_valid(prefetch_push),
       .s_ready(unused_prefetch_ready),
       .s_data (ram_read_data),
@@ -222,7 +228,7 @@ module bcp_list (
       tail_distance[OFFSET_W-1:0];
   assign ring_room = (ring_gap > {{(OFFSET_W - BEATS_W) {1'b0}}, burst_beats});
 
-  assign burst_issue = !run_start && !awvalid_reg && burst_wanted && ring_room &&
+  assign burst_issue = !run_idle && !run_start && !awvalid_reg && burst_wanted && ring_room &&
       (bursts_in_flight < BURSTS_MAX[BURST_POINTER_W-1:0]);
   assign aw_handshake = awvalid_reg && m_axi_awready;
 
@@ -316,6 +322,16 @@ module bcp_list (
     end
 
     if (b_handshake) burst_done_pointer_next = burst_done_pointer_reg + 1'b1;
+
+    // The FIFO is emptied in IDLE to keep every word of a run out of the ring
+    // of the next. A drain ends with the FIFO empty, and nothing is dropped in
+    // normal operation.
+    if (run_idle) begin
+      write_pointer_next = {FIFO_POINTER_W{1'b0}};
+      claim_pointer_next = {FIFO_POINTER_W{1'b0}};
+      read_pointer_next  = {FIFO_POINTER_W{1'b0}};
+      send_pointer_next  = {FIFO_POINTER_W{1'b0}};
+    end
   end
 
   // control registers
@@ -343,7 +359,7 @@ module bcp_list (
       claim_pointer_reg       <= claim_pointer_next;
       read_pointer_reg        <= read_pointer_next;
       send_pointer_reg        <= send_pointer_next;
-      read_stage_reg          <= {read_stage_reg[0], ram_read};
+      read_stage_reg          <= run_idle ? 2'b00 : {read_stage_reg[0], ram_read};
       marker_pending_reg      <= marker_pending_next;
       lost_count_reg          <= lost_count_next;
       lost_reg                <= word_drop;
