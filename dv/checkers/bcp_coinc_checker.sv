@@ -33,7 +33,9 @@ module bcp_coinc_checker (
     input logic [                 3:0] prompt_follower_index,
     input logic                        delayed_result_valid,
     input logic [                 4:0] delayed_result_base,
-    input logic [                 3:0] delayed_follower_index
+    input logic [                 3:0] delayed_follower_index,
+    input logic [                 3:0] gate_held,
+    input logic                        idle
 );
 
   localparam int TIME_W = `BCP_TIME_W;
@@ -156,6 +158,12 @@ module bcp_coinc_checker (
       {mark_take, delayed_take, prompt_take}
   ));
 
+  // The drain ends on idle, which must stay low while a gate word is held or
+  // offered.
+  idle_nothing_held :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> gate_held == 4'd0 && !m_valid)
+  else $error("idle with gate words held on inputs %b", gate_held);
+
   // input order
   input_ordered :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,5 +208,7 @@ bind bcp_coinc bcp_coinc_checker coinc_checker (
     .prompt_follower_index (prompt_follower_index),
     .delayed_result_valid  (delayed_result_valid),
     .delayed_result_base   (delayed_result_base),
-    .delayed_follower_index(delayed_follower_index)
+    .delayed_follower_index(delayed_follower_index),
+    .gate_held             (tokens.gates.held_reg),
+    .idle                  (idle)
 );

@@ -1,32 +1,36 @@
 `include "bcp_defs.vh"
 
 module bcp_list_checker (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [`BCP_ADDR_W-1:0] list_base,
-    input logic [`BCP_ADDR_W-1:0] list_size,
-    input logic                   m_axi_awvalid,
-    input logic                   m_axi_awready,
-    input logic [`BCP_ADDR_W-1:0] m_axi_awaddr,
-    input logic [            7:0] m_axi_awlen,
-    input logic                   m_axi_wvalid,
-    input logic                   m_axi_wready,
-    input logic [`BCP_DATA_W-1:0] m_axi_wdata,
-    input logic                   m_axi_wlast,
-    input logic                   m_axi_bvalid,
-    input logic                   m_axi_bready,
-    input logic [            6:0] fifo_count,
-    input logic                   fifo_write,
-    input logic                   ram_read,
-    input logic [            6:0] read_pointer,
-    input logic [            6:0] write_pointer,
-    input logic [            2:0] prefetch_count,
-    input logic                   prefetch_push,
-    input logic [           28:0] size_words,
-    input logic [           28:0] issue_sum,
-    input logic [           28:0] head_sum,
-    input logic [           28:0] issue_pointer,
-    input logic [           28:0] head_pointer
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [`BCP_RUN_STATE_W-1:0] run_state,
+    input logic [`BCP_RUN_STATE_W-1:0] previous_state,
+    input logic [     `BCP_ADDR_W-1:0] list_base,
+    input logic [     `BCP_ADDR_W-1:0] list_size,
+    input logic                        m_axi_awvalid,
+    input logic                        m_axi_awready,
+    input logic [     `BCP_ADDR_W-1:0] m_axi_awaddr,
+    input logic [                 7:0] m_axi_awlen,
+    input logic                        m_axi_wvalid,
+    input logic                        m_axi_wready,
+    input logic [     `BCP_DATA_W-1:0] m_axi_wdata,
+    input logic                        m_axi_wlast,
+    input logic                        m_axi_bvalid,
+    input logic                        m_axi_bready,
+    input logic [                 6:0] fifo_count,
+    input logic                        fifo_write,
+    input logic                        ram_read,
+    input logic [                 6:0] read_pointer,
+    input logic [                 6:0] write_pointer,
+    input logic [                 2:0] prefetch_count,
+    input logic                        prefetch_push,
+    input logic [                28:0] size_words,
+    input logic [                28:0] issue_sum,
+    input logic [                28:0] head_sum,
+    input logic [                28:0] issue_pointer,
+    input logic [                28:0] head_pointer,
+    input logic                        marker_pending,
+    input logic [                 2:0] burst_count
 );
 
   localparam int FIFO_DEPTH = 64;
@@ -179,11 +183,27 @@ module bcp_list_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_bvalid |-> bursts_in_flight != 4'd0 && bursts_written != 4'd0);
 
+  // A drain may end only once every word taken in the run has reached the
+  // ring, because the FIFO is emptied in IDLE and a word left there is lost.
+  drain_end_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_state == `BCP_STATE_IDLE && previous_state != `BCP_STATE_IDLE |->
+      fifo_count == 7'd0 && !marker_pending && burst_count == 3'd0)
+  else
+    $error(
+        "run ends with %0d words in the fifo, marker pending %0b, %0d bursts in flight",
+        fifo_count,
+        marker_pending,
+        burst_count
+    );
+
 endmodule
 
 bind bcp_list bcp_list_checker list_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .run_state     (run_state),
+    .previous_state(run_state_reg),
     .list_base     (list_base),
     .list_size     (list_size),
     .m_axi_awvalid (m_axi_awvalid),
@@ -207,5 +227,7 @@ bind bcp_list bcp_list_checker list_checker (
     .issue_sum     (issue_sum),
     .head_sum      (head_sum),
     .issue_pointer (issue_pointer_reg),
-    .head_pointer  (head_reg)
+    .head_pointer  (head_reg),
+    .marker_pending(marker_pending_reg),
+    .burst_count   (bursts_in_flight)
 );
