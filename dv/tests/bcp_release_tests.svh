@@ -422,6 +422,183 @@ class bcp_test_gate_drain extends bcp_release_test;
   endtask
 endclass
 
+// One drain per gate edge, the edge swept from 12 cycles before the end of an
+// undisturbed drain to 4 cycles after it. Each run sends two heartbeats on
+// lanes 0 and 1 at times of its own and toggles its own input, so a word that
+// reaches the ring of a later run shows by its input and its time.
+class bcp_test_gate_drain_sweep extends bcp_release_test;
+  localparam longint unsigned BEFORE_END = 12;
+  localparam longint unsigned AFTER_END = 4;
+  localparam longint unsigned RUN_COARSE_STEP = 64'd1 << 20;
+
+  int unsigned runs;
+  bit level[4];
+  logic [31:0] tail;
+  longint unsigned last_done;
+
+  function new(bcp_env env);
+    super.new(env, "gate_drain_sweep");
+    cycle_budget = 10_000;
+  endfunction
+
+  // memory without stalls, so that drains without an edge all take as long
+  function void configure();
+    env.dram.ready_stall_percent = 0;
+    env.dram.response_delay_percent = 0;
+    env.dram.response_gap_max = 0;
+    foreach (env.links[i]) env.links[i].heartbeats_on = 0;
+  endfunction
+
+  function int unsigned list_beats_since(longint unsigned cycle);
+    int unsigned count;
+    count = 0;
+    foreach (env.dram.beats[i])
+      if (env.dram.beats[i].id == `BCP_ID_LIST && env.dram.beats[i].cycle >= cycle) count++;
+    return count;
+  endfunction
+
+  // The first cycle with DONE set is two before irq is first seen high,
+  // because IRQ_STATUS is set with DONE and irq follows it by one register.
+  task wait_done_irq(output longint unsigned done_cycle);
+    longint unsigned limit;
+    limit = bcp_cycle() + 2_000;
+    do begin
+      @(env.sys.cb);
+      if (bcp_cycle() > limit) bcp_fail("no DONE interrupt 2,000 cycles after RUN = 0");
+    end while (env.sys.cb.irq !== 1'b1);
+    done_cycle = bcp_cycle() - 2;
+  endtask
+
+  // A run with an edge on `index` at `offset` cycles after RUN = 0 took
+  // effect, or none for an offset of 0. The ring is read up to LIST_HEAD
+  // once DONE is set, and the edge's word must be there or nowhere.
+  task drain_once(int index, longint unsigned offset, output longint unsigned length);
+    longint unsigned first_coarse;
+    longint unsigned origin;
+    longint unsigned stop;
+    longint unsigned done_cycle;
+    longint unsigned edge_cycle;
+    logic [31:0] head;
+    logic [31:0] head_later;
+    int unsigned count;
+    int unsigned own;
+    bit edge_made;
+    string outcome;
+
+    if (runs != 0 && list_beats_since(last_done) != 0)
+      bcp_error(name, $sformatf("run %0d: %0d list beats written after DONE of the run before", runs,
+                                list_beats_since(last_done)));
+    first_coarse = 64'd5_000 + runs * RUN_COARSE_STEP;
+    sb.write(BCP_REG_IRQ_STATUS, 32'h1);
+    env.start_run();
+    origin = env.apb.last_cycle;
+    for (int lane = 0; lane < 2; lane++) begin
+      env.links[lane].add_word(origin + 4, bcp_heartbeat_word(50'(first_coarse << 10)));
+      env.links[lane].add_word(origin + 44, bcp_heartbeat_word(50'((first_coarse + 40) << 10)));
+    end
+    sleep_until(origin + 52);
+    env.stop_run();
+    stop = env.apb.last_cycle;
+
+    edge_made = offset != 0;
+    if (edge_made) begin
+      level[index] = !level[index];
+      env.gate.set_level(stop + offset, index, level[index]);
+    end
+    wait_done_irq(done_cycle);
+    length = done_cycle - stop;
+    if (edge_made) begin
+      sleep_until(stop + offset + 8);
+      edge_cycle = env.gate.edges[env.gate.edges.size() - 1].cycle;
+    end
+    env.wait_cycles(8);
+
+    // the ring as software sees it at DONE
+    sb.read(BCP_REG_LIST_HEAD, head);
+    count = ((head - tail + sb.settings.list_size) % sb.settings.list_size) / 8;
+    own = 0;
+    for (int unsigned i = 0; i < count; i++) begin
+      logic [63:0] word;
+      longint unsigned word_coarse;
+      bit in_run;
+      word = env.dram.peek(sb.settings.list_base + (tail + 8 * i) % sb.settings.list_size);
+      word_coarse = word[39:0];
+      in_run = word_coarse >= first_coarse && word_coarse <= first_coarse + 40;
+      case (word[63:61])
+        3'b100: begin
+          if (!in_run) bcp_error(name, $sformatf("run %0d: %s is not a mark of this run", runs,
+                                                 bcp_word_text(word)));
+        end
+        3'b101: begin
+          if (edge_made && in_run && int'(word[41:40]) == index && word[42] == level[index]) own++;
+          else
+            bcp_error(name, $sformatf("run %0d: %s at ring word %0d comes from no edge of this run",
+                                      runs, bcp_word_text(word), i));
+        end
+        default:
+          bcp_error(name, $sformatf("run %0d: unexpected %s in a run without singles", runs,
+                                    bcp_word_text(word)));
+      endcase
+    end
+    tail = head;
+    sb.write(BCP_REG_LIST_TAIL, tail);
+
+    // nothing moves once DONE is set
+    sb.read(BCP_REG_LIST_HEAD, head_later);
+    if (head_later != head)
+      bcp_error(name, $sformatf("run %0d: LIST_HEAD moved from %h to %h after DONE", runs, head,
+                                head_later));
+    if (list_beats_since(done_cycle) != 0)
+      bcp_error(name, $sformatf("run %0d: %0d list beats written after DONE", runs,
+                                list_beats_since(done_cycle)));
+    last_done = done_cycle;
+
+    // edges before the last 8 cycles of the drain are kept, edges in IDLE are not
+    if (edge_made) begin
+      if (own > 1) bcp_error(name, $sformatf("run %0d: %0d gate words for one edge", runs, own));
+      if (own == 0 && edge_cycle + 8 < done_cycle)
+        bcp_error(name, $sformatf("run %0d: no gate word for the edge %0d cycles before DONE", runs,
+                                  done_cycle - edge_cycle));
+      if (own != 0 && edge_cycle >= done_cycle)
+        bcp_error(name, $sformatf("run %0d: gate word for the edge %0d cycles after DONE", runs,
+                                  edge_cycle - done_cycle));
+      outcome = own != 0 ? "recorded" : "missed";
+      bcp_info(name, $sformatf("run %0d: edge on input %0d at %0d cycles after RUN = 0, DONE %0d cycles after the edge, drain %0d cycles, %s",
+                               runs, index, edge_cycle - stop, longint'(done_cycle - edge_cycle),
+                               length, outcome));
+    end
+    runs++;
+  endtask
+
+  task body();
+    longint unsigned undisturbed;
+    longint unsigned length;
+    longint unsigned first_offset;
+
+    sb.write(BCP_REG_MODULE_EN, 32'h3);
+    sb.write(BCP_REG_LIST_BASE, sb.settings.list_base);
+    sb.write(BCP_REG_LIST_SIZE, sb.settings.list_size);
+    sb.write(BCP_REG_IRQ_EN, 32'h1);
+    env.dram.clear_regions();
+    env.dram.add_region("list", sb.settings.list_base, sb.settings.list_size);
+    env.enable_links(24'h3);
+    tail = 0;
+
+    drain_once(0, 0, undisturbed);
+    bcp_info(name, $sformatf("a drain without an edge takes %0d cycles", undisturbed));
+    first_offset = undisturbed > BEFORE_END ? undisturbed - BEFORE_END : 1;
+    for (longint unsigned offset = first_offset; offset <= undisturbed + AFTER_END; offset++) begin
+      // Words that fill a 128-byte block leave without the final flush and
+      // end the drain earlier, so a run without an edge moves the ring on.
+      while (tail[6:3] >= 14) drain_once(0, 0, length);
+      drain_once(int'(runs % 4), offset, length);
+    end
+
+    // a last run catches a word left over by the last edge
+    drain_once(0, 0, length);
+  endtask
+endclass
+
 // Every interrupt source sets its bit, irq follows IRQ_EN one register
 // later, and write-one-to-clear loses no event that comes with it.
 class bcp_test_irq_sources extends bcp_release_test;
@@ -1760,6 +1937,10 @@ function automatic bcp_base_test bcp_create_release_test(string name, bcp_env en
     end
     "gate_drain": begin
       bcp_test_gate_drain test = new(env);
+      return test;
+    end
+    "gate_drain_sweep": begin
+      bcp_test_gate_drain_sweep test = new(env);
       return test;
     end
     "irq_sources": begin
