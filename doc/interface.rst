@@ -562,7 +562,8 @@ List ring
 List words pass through a 64-entry FIFO into a ring in DRAM at LIST_BASE of
 LIST_SIZE bytes. The writer keeps an issue pointer, the ring offset at which the
 next burst starts. At the start of a run the issue pointer and LIST_HEAD are set
-to LIST_TAIL.
+to LIST_TAIL. The FIFO is emptied in IDLE, so no word of one run reaches the
+ring of the next.
 
 A burst never crosses a 128-byte boundary. Its length is the smaller of the
 words waiting and the beats left to the next 128-byte boundary (at most 16). A
