@@ -36,6 +36,7 @@ module bcp_gl_reset_tb;
   wire                                   s_apb_pslverr;
   wire                                   irq;
   integer                                unknown;
+  integer                                not_low;
   integer                                lane;
   integer                                cycle;
 
@@ -94,6 +95,24 @@ module bcp_gl_reset_tb;
     end
   endtask
 
+  task automatic check_low(input string name, input integer cycle, input value);
+    if (value !== 1'b0) begin
+      $display("reset cycle %0d: %0s = %b", cycle, name, value);
+      not_low = not_low + 1;
+    end
+  endtask
+
+  task automatic check_reset_outputs(input integer cycle);
+    for (lane = 0; lane < `BCP_NUM_MOD; lane = lane + 1)
+      check_low($sformatf("s_axis_tready[%0d]", lane), cycle, s_axis_tready[lane]);
+    check_low("m_axi_awvalid", cycle, m_axi_awvalid);
+    check_low("m_axi_wvalid", cycle, m_axi_wvalid);
+    check_low("m_axi_bready", cycle, m_axi_bready);
+    check_low("m_axi_arvalid", cycle, m_axi_arvalid);
+    check_low("m_axi_rready", cycle, m_axi_rready);
+    check_low("s_apb_pready", cycle, s_apb_pready);
+  endtask
+
   task automatic check_outputs(input integer cycle);
     for (lane = 0; lane < `BCP_NUM_MOD; lane = lane + 1)
       check_known($sformatf("s_axis_tready[%0d]", lane), cycle, s_axis_tready[lane]);
@@ -114,12 +133,21 @@ module bcp_gl_reset_tb;
 
   initial begin
     unknown       = 0;
+    not_low       = 0;
     rst_n         = 1'b0;
     s_axis_tdata  = {(`BCP_NUM_MOD * `BCP_DATA_W) {1'b0}};
     s_axis_tuser  = {(`BCP_NUM_MOD * 8) {1'b0}};
     s_axis_tvalid = {`BCP_NUM_MOD{1'b0}};
 
-    repeat (RESET_CYCLES) @(posedge clk);
+    // Every ready and valid must be low from the first reset edge on, as the
+    // reset is synchronous and the state is X until that edge.
+    @(posedge clk);
+    for (cycle = 1; cycle < RESET_CYCLES; cycle = cycle + 1) begin
+      @(negedge clk);
+      #(CLK_PERIOD / 4.0);
+      check_reset_outputs(cycle);
+      @(posedge clk);
+    end
     @(negedge clk);
     rst_n = 1'b1;
 
@@ -131,9 +159,10 @@ module bcp_gl_reset_tb;
       @(negedge clk);
     end
 
-    if (unknown != 0) $fatal(1, "RESET-X FAILED: %0d unknown control outputs", unknown);
-    $display("RESET-X PASSED: %0d control outputs known in %0d cycles after reset",
-             `BCP_NUM_MOD + 8, CHECK_CYCLES);
+    if (unknown != 0 || not_low != 0)
+      $fatal(1, "RESET-X FAILED: %0d unknown, %0d not low in reset", unknown, not_low);
+    $display("RESET-X PASSED: %0d outputs low in reset, %0d known in %0d cycles after reset",
+             `BCP_NUM_MOD + 7, `BCP_NUM_MOD + 8, CHECK_CYCLES);
     $finish;
   end
 

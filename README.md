@@ -95,16 +95,19 @@ expected words are those of the RTL build.
 For `make gl-reset-x`, Icarus Verilog reads the netlist with the PDK cell models
 and the macro models of `dv/gl/`, so every flop, latch and SRAM word starts at X.
 `dv/gl/bcp_gl_reset_tb.sv` holds `rst_n` low for 4 cycles with every input idle.
-In each of the 16 cycles after `rst_n` rises, starting with the first, it checks
-that these outputs are 0 or 1:
+In reset cycles 1 to 3 it checks that every `s_axis_tready`, `m_axi_awvalid`,
+`m_axi_wvalid`, `m_axi_bready`, `m_axi_arvalid`, `m_axi_rready` and
+`s_apb_pready` is 0. The first reset cycle is not checked, because the state is
+X until its closing edge. In each of the 16 cycles after `rst_n` rises, starting
+with the first, it checks that these outputs are 0 or 1:
 
 - `s_axis_tready` of all 24 links
 - `m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`, `m_axi_arvalid` and `m_axi_rready`
 - `s_apb_pready` and `s_apb_pslverr`
 - `irq`
 
-It prints every output that is X or Z and fails. The same testbench runs first on
-the RTL with the behavioral RAMs.
+It prints every output that is X, Z or not low in reset and fails. The same
+testbench runs first on the RTL with the behavioral RAMs.
 
 ## Coverage
 
