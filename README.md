@@ -109,6 +109,13 @@ with the first, it checks that these outputs are 0 or 1:
 It prints every output that is X, Z or not low in reset and fails. The same
 testbench runs first on the RTL with the behavioral RAMs.
 
+The results on the netlist of `make synth` (349,751 cells) are:
+
+| Target | Result | Time on this machine |
+|---|---|---|
+| `make gl-test` | `prompts_rand` seed 11 passed, 38,676 cycles, 2,531 singles and 1,218 list words checked by the scoreboard | 31 minutes while other builds ran: flattening 3, Verilator 7, the C++ compile at -O1 about 20, the run 28 s |
+| `make gl-reset-x` | passed on the RTL and on the netlist, 31 outputs low in reset and 32 known in the 16 cycles after it | 1 minute |
+
 ## Coverage
 
 `make coverage` builds every bench again under `build/coverage/` with
@@ -200,5 +207,5 @@ and `dv/checkers/bcp_hist_checker.sv`, which run in every Verilator test.
 | Coincidence unit held by the histogram path | In the correlated run of `stress48` the LOR and histogram path holds an event word of the coincidence unit for 9,132 cycles (target 0), although the increment rate is met. |
 | Area above target | After the second round (latch register files for the sorters, the recent-singles buffer, the plane table, the edge ladder, the histogram FIFO and write table, the rank-ordered sorter, 27-bit merge times, one recent-singles buffer, run-state copies and payload flops without reset), `make synth` gives 3.65 mm2 for the flat netlist against 2.0 mm2, down from 5.63 mm2 with the same script before the round. 1.32 mm2 of it are buffers that ABC's area script inserts for the wire-load model that the flat design's size selects (500k, about 141 um a net), which mapping each unit on its own does not. The units sum to 2.68 mm2, and ingress, merge, coincidence, LOR, list, registers and glue are over their limits. |
 | Timing not met | `make synth` reports -31.9 ns at the slow corner before placement with the area script, which does not size cells for timing. The worst paths are in the coincidence unit's delay-buffer prefetch, from its count through the delayed decision into the prefetch data (72 stages, fanout 1,056), and in the histogrammer (-4.5 ns, write tail to the saturation count), the APB range check (-3.4 ns) and a lane's TREADY (-1.8 ns). No placement was run. |
-| Not run | `make pnr` and the gate-level simulation from X are not set up. |
+| Not run | No result of `make pnr` is given here. |
 | CI time | `bash .ci/run` from a clean clone took 47 minutes on this machine while other jobs ran beside it: lint, elab and formal under a minute together, the builds and the test list on the coverage build 33 minutes (`stress48` alone about 16 minutes, until its cycle budget), and the mutants 13 minutes with a cold compiler cache. It ended with 139 passed, 0 failed. The aim is 30 minutes. |
