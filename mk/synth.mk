@@ -21,11 +21,18 @@ flow-check:
 synth-unit: pdk-check flow-check
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=bcp_ingress"; exit 1; }
 	@mkdir -p $(UNIT_DIR)
-	@$(call flow_make,$(UNIT_DIR)) -s $(addprefix print-,$(MAP_VARS)) > $(UNIT_DIR)/flow_vars.txt
+	@$(call flow_make,$(UNIT_DIR)) -s $(addprefix print-,SLOW_LIB_FILES $(MAP_VARS)) > $(UNIT_DIR)/flow_vars.txt
 	@TMPDIR=/tmp UNIT=$(UNIT) UNIT_WORK=$(UNIT_DIR) UNIT_FILES=$(RTL_LIST) \
 	  yosys -q -l $(UNIT_DIR)/yosys.log -c syn/unit_synth.tcl > /dev/null 2>&1 || \
 	  { echo "synth-unit $(UNIT) failed, see $(UNIT_DIR)/yosys.log"; exit 1; }
-	@cat $(UNIT_DIR)/summary.txt
+	@UNIT=$(UNIT) REPORT_LIBS="$$(sed -n 's/^SLOW_LIB_FILES: //p' $(UNIT_DIR)/flow_vars.txt)" \
+	  REPORT_NETLIST=$(UNIT_DIR)/$(UNIT).v REPORT_TIMING=$(UNIT_DIR)/timing.txt \
+	  REPORT_PATH=$(UNIT_DIR)/critical_path.rpt \
+	  sta -no_init -no_splash -exit syn/unit_timing.tcl > $(UNIT_DIR)/sta.log 2>&1 || \
+	  { echo "synth-unit $(UNIT) timing failed, see $(UNIT_DIR)/sta.log"; exit 1; }
+	@if grep -Eq '^(Error|Warning)' $(UNIT_DIR)/sta.log; then \
+	  echo "synth-unit $(UNIT): OpenSTA reported problems, see $(UNIT_DIR)/sta.log"; exit 1; fi
+	@cat $(UNIT_DIR)/summary.txt $(UNIT_DIR)/timing.txt
 
 synth: pdk-check flow-check
 	@mkdir -p $(SYNTH_DIR)
