@@ -64,11 +64,13 @@ module bcp_coinc (
 
   // Settings are static during a run, so registered copies take the input
   // delay off the window and output paths.
+  reg [      WIN_W-1:0] window_reg;
   reg [DELAY_OFS_W-1:0] delay_offset_reg;
   reg [   POLICY_W-1:0] policy_reg;
   reg [      SEP_W-1:0] separation_reg;
 
   always @(posedge clk) begin
+    window_reg       <= coinc_win;
     delay_offset_reg <= delay_ofs;
     policy_reg       <= policy;
     separation_reg   <= min_mod_sep;
@@ -138,7 +140,7 @@ module bcp_coinc (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (clear),
-      .coinc_win   (coinc_win),
+      .coinc_win   (window_reg),
       .take        (in_valid_reg),
       .single_time (in_single_reg[`BCP_SINGLE_TIME]),
       .single_gxtal(in_single_reg[`BCP_SINGLE_GXTAL]),
@@ -259,21 +261,21 @@ module bcp_coinc (
   wire              last_delayed_expired;
 
   assign prompt_opener = !repeat_reg && (!single_window || !last_prompt_valid_reg || past_window(
-      single_time - last_prompt_time_reg, coinc_win
+      single_time - last_prompt_time_reg, window_reg
   ));
   assign delayed_candidate = !repeat_reg && (!single_window || !last_delayed_valid_reg ||
       past_window(
-      single_time - last_delayed_time_reg, coinc_win
+      single_time - last_delayed_time_reg, window_reg
   ));
   assign delay_push = take && delayed_candidate && !delay_full;
 
   // A last opener stops counting once the bound is W past it. Without the
   // valid bit a gap of more than 2^31 LSB would alias it forward.
   assign last_prompt_expired = bound_valid_reg && past_window(
-      bound_reg - last_prompt_time_reg, coinc_win
+      bound_reg - last_prompt_time_reg, window_reg
   );
   assign last_delayed_expired = bound_valid_reg && past_window(
-      bound_reg - last_delayed_time_reg, coinc_win
+      bound_reg - last_delayed_time_reg, window_reg
   );
 
   always @(posedge clk) begin
@@ -363,7 +365,7 @@ module bcp_coinc (
       .rst_n        (rst_n),
       .clear        (clear),
       .policy       (policy_reg),
-      .coinc_win    (coinc_win),
+      .coinc_win    (window_reg),
       .min_mod_sep  (separation_reg),
       .take         (take),
       .taken_before (taken_before_reg),
@@ -413,7 +415,7 @@ module bcp_coinc (
       .rst_n         (rst_n),
       .clear         (clear),
       .policy        (policy_reg),
-      .coinc_win     (coinc_win),
+      .coinc_win     (window_reg),
       .min_mod_sep   (separation_reg),
       .take          (take),
       .new_entry     (delayed_entry),
@@ -561,7 +563,7 @@ module bcp_coinc (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .clear                  (clear),
-      .coinc_win              (coinc_win),
+      .coinc_win              (window_reg),
       .delay_time             (delay_time),
       .seed_valid             (seed_valid),
       .seed_coarse            (seed_coarse),
