@@ -298,7 +298,10 @@ module bcp_coinc (
   // delay buffer of delayed openers {key, crystal, energy}
   wire                delay_head_valid;
   wire [ DELAY_W-1:0] delay_head;
-  wire                delay_pop;
+  wire                delay_next_valid;
+  wire [  TIME_W-1:0] delay_next_key;
+  wire [         1:0] delay_pop;
+  wire                delay_retire;
   wire [  TIME_W-1:0] delay_head_key;
   wire [ GXTAL_W-1:0] delay_head_gxtal;
   wire [ENERGY_W-1:0] delay_head_energy;
@@ -307,7 +310,8 @@ module bcp_coinc (
 
   bcp_coinc_delay #(
       .DEPTH(128),
-      .WIDTH(DELAY_W)
+      .WIDTH(DELAY_W),
+      .KEY_W(TIME_W)
   ) delay_buffer (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -318,6 +322,8 @@ module bcp_coinc (
       .empty     (delay_empty),
       .head_valid(delay_head_valid),
       .head_data (delay_head),
+      .next_valid(delay_next_valid),
+      .next_key  (delay_next_key),
       .pop       (delay_pop)
   );
 
@@ -328,7 +334,8 @@ module bcp_coinc (
   // The floor is a key no later than the oldest one waiting, for the cycles
   // in which the prefetched head has not arrived yet.
   always @(posedge clk) begin
-    if (delay_pop) delay_floor_reg <= delay_head_key;
+    if (delay_pop[1]) delay_floor_reg <= delay_next_key;
+    else if (delay_pop[0]) delay_floor_reg <= delay_head_key;
     else if (delay_push && delay_empty) delay_floor_reg <= single_time + delay_time;
   end
 
@@ -426,18 +433,21 @@ module bcp_coinc (
       .head_valid    (delay_head_valid),
       .head_key      (delay_head_key),
       .head_module   (delay_head_gxtal[GXTAL_W-1-:MOD_W]),
+      .next_valid    (delay_next_valid),
+      .next_key      (delay_next_key),
       .delay_empty   (delay_empty),
       .search_key    (search_key),
       .result_free   (delayed_result_free),
       .pointer       (delayed_pointer),
       .search_pointer(search_pointer),
       .decide        (delayed_decide),
+      .retire_next   (delay_retire),
       .emit_mask     (delayed_emit),
       .multiple      (delayed_multiple_window),
       .truncated     (delayed_truncated_window)
   );
 
-  assign delay_pop = delayed_decide;
+  assign delay_pop = {1'b0, delayed_decide} + {1'b0, delay_retire};
 
   // result queues: opener, base of the examined singles, pairs to emit
   wire                     prompt_result_valid;

@@ -20,12 +20,15 @@ module bcp_coinc_delayed #(
     input                          head_valid,
     input      [  `BCP_TIME_W-1:0] head_key,
     input      [   `BCP_MOD_W-1:0] head_module,
+    input                          next_valid,
+    input      [  `BCP_TIME_W-1:0] next_key,
     input                          delay_empty,
     input      [  `BCP_TIME_W-1:0] search_key,
     input                          result_free,
     output reg [    POINTER_W-1:0] pointer,
     output     [    POINTER_W-1:0] search_pointer,
     output                         decide,
+    output                         retire_next,
     output reg [              7:0] emit_mask,
     output reg                     multiple,
     output reg                     truncated
@@ -110,6 +113,9 @@ module bcp_coinc_delayed #(
   wire [   STARTS-1:0] start_truncated;
   reg                  complete;
   wire                 bound_passed;
+  wire [   STARTS-1:0] next_early;
+  wire [   STARTS-1:0] next_beyond;
+  reg                  next_empty;
 
   assign available = write_pointer - pointer;
   assign fill_offset = available - {{(POINTER_W - SKIP_W) {1'b0}}, skip};
@@ -168,6 +174,13 @@ module bcp_coinc_delayed #(
           entry_reg[slot][TIME_LSB+:TIME_W], step_limit
       );
       assign start_near[slot] = ~|distance[TIME_W-1:WIN_W] && (distance[WIN_W-1:0] <= coinc_win);
+
+      assign next_early[slot] = entry_present[slot] && earlier(
+          entry_reg[slot][TIME_LSB+:TIME_W], next_key
+      );
+      assign next_beyond[slot] = entry_present[slot] && past_window(
+          entry_reg[slot][TIME_LSB+:TIME_W] - next_key, coinc_win
+      );
     end
 
     for (slot = 0; slot < SPAN; slot = slot + 1) begin : g_candidate
@@ -243,6 +256,20 @@ module bcp_coinc_delayed #(
 
   assign decide = head_valid && settled && (complete || bound_passed) &&
       (~|emit_mask || result_free);
+
+  // The opener behind the head is retired with it when its window is empty,
+  // that is when the first single at or after its key is already past the
+  // window. One decision a cycle only matches the input rate, so this is what
+  // lets the delayed side catch up after a burst of windows closing together.
+  always @* begin : next_check
+    integer start;
+    next_empty = 1'b0;
+    for (start = STARTS - 1; start >= 0; start = start - 1) begin
+      if (!next_early[start]) next_empty = next_beyond[start];
+    end
+  end
+
+  assign retire_next = decide && next_valid && next_empty;
 
   always @(posedge clk) begin
     if (!rst_n || clear) pointer <= {POINTER_W{1'b0}};

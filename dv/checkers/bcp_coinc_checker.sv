@@ -18,10 +18,11 @@ module bcp_coinc_checker (
     input logic [                 4:0] delayed_pointer,
     input logic                        take,
     input logic                        delay_push,
-    input logic                        delay_pop,
+    input logic [                 1:0] delay_pop,
     input logic                        delay_full,
     input logic                        delay_empty,
     input logic                        delay_head_valid,
+    input logic                        delay_next_valid,
     input logic                        mark_take,
     input logic                        delayed_take,
     input logic                        prompt_take,
@@ -134,7 +135,15 @@ module bcp_coinc_checker (
   assert property (@(posedge clk) disable iff (!rst_n) delay_push |-> !delay_full);
 
   delay_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) delay_pop |-> delay_head_valid && !delay_empty);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delay_pop != 2'd0 |-> delay_head_valid && !delay_empty);
+
+  delay_pop_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delay_pop == 2'd2 |-> delay_next_valid);
+
+  delay_pop_range :
+  assert property (@(posedge clk) disable iff (!rst_n) delay_pop != 2'd3);
 
   delay_head_implies_entries :
   assert property (@(posedge clk) disable iff (!rst_n) delay_head_valid |-> !delay_empty);
@@ -197,6 +206,7 @@ bind bcp_coinc bcp_coinc_checker coinc_checker (
     .delay_full            (delay_full),
     .delay_empty           (delay_empty),
     .delay_head_valid      (delay_head_valid),
+    .delay_next_valid      (delay_next_valid),
     .mark_take             (mark_take),
     .delayed_take          (delayed_take),
     .prompt_take           (prompt_take),
