@@ -46,6 +46,7 @@ module bcp_coinc_delayed #(
   localparam SPAN = STARTS + EXAMINED;
   localparam [MOD_W-1:0] RING = `BCP_NUM_MOD;
   localparam [MOD_W-1:0] HALF_RING = `BCP_NUM_MOD / 2;
+  localparam [STARTS:0] NO_SKIP = 1;
 
   // entry: {time, module, energy, repeat, far}
   localparam FAR_BIT = 0;
@@ -95,9 +96,10 @@ module bcp_coinc_delayed #(
   endfunction
 
   reg  [  ENTRY_W-1:0] entry_reg       [       0:DEPTH-1];
+  wire [  ENTRY_W-1:0] view            [       0:DEPTH-1];
+  reg  [     STARTS:0] skip_select;
   wire [  ENTRY_W-1:0] extended        [0:DEPTH+STARTS-1];
   wire [POINTER_W-1:0] available;
-  wire [POINTER_W-1:0] fill_offset;
   wire [     SPAN-1:0] entry_present;
   wire [   TIME_W-1:0] step_limit;
   wire                 step_allowed;
@@ -118,7 +120,6 @@ module bcp_coinc_delayed #(
   reg                  next_empty;
 
   assign available = write_pointer - pointer;
-  assign fill_offset = available - {{(POINTER_W - SKIP_W) {1'b0}}, skip};
 
   // Without openers waiting, the next key is at least the bound.
   assign step_limit = delay_empty ? bound : search_key;
@@ -131,6 +132,11 @@ module bcp_coinc_delayed #(
     for (start = STARTS - 1; start >= 0; start = start - 1) begin
       if (!early[start]) skip = start[SKIP_W-1:0];
     end
+  end
+
+  always @* begin : skip_decode
+    integer step;
+    for (step = 0; step <= STARTS; step = step + 1) skip_select[step] = (skip == step[SKIP_W-1:0]);
   end
 
   assign settled = !skip[SKIP_W-1];
@@ -151,45 +157,62 @@ module bcp_coinc_delayed #(
       end
     end
 
+    // The rows hold the singles from the last cycle's pointer on, and the
+    // view moves them by that cycle's skip. The late skip then reaches only
+    // the registered copies instead of every bit of the rows. Each row has a
+    // copy to bound the select fanout, and keep stops synthesis from merging
+    // the copies back into one.
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin : g_shift
       localparam [POINTER_W-1:0] POSITION = slot;
 
-      // one constant index per skip, to keep the shift a 5:1 mux
-      wire [ENTRY_W-1:0] shifted =
-          (skip == 3'd0) ? extended[slot] :
-          (skip == 3'd1) ? extended[slot+1] :
-          (skip == 3'd2) ? extended[slot+2] :
-          (skip == 3'd3) ? extended[slot+3] : extended[slot+4];
+      reg [ STARTS:0] lag_reg;
+      reg [ENTRY_W-1:0] moved;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!rst_n || clear) lag_reg <= NO_SKIP;
+        else lag_reg <= skip_select;
+      end
+
+      always @* begin : move
+        integer step;
+        moved = {ENTRY_W{1'b0}};
+        for (step = 0; step <= STARTS; step = step + 1) begin
+          moved = moved | ({ENTRY_W{lag_reg[step]}} & extended[slot+step]);
+        end
+      end
+
+      assign view[slot] = moved;
 
       always @(posedge clk) begin
-        if (take && (fill_offset == POSITION)) entry_reg[slot] <= new_entry;
-        else entry_reg[slot] <= shifted;
+        if (take && (available == POSITION)) entry_reg[slot] <= new_entry;
+        else entry_reg[slot] <= moved;
       end
     end
 
     for (slot = 0; slot < STARTS; slot = slot + 1) begin : g_start_check
-      wire [TIME_W-1:0] distance = entry_reg[slot][TIME_LSB+:TIME_W] - head_key;
+      wire [TIME_W-1:0] distance = view[slot][TIME_LSB+:TIME_W] - head_key;
 
       assign early[slot] = entry_present[slot] && step_allowed && earlier(
-          entry_reg[slot][TIME_LSB+:TIME_W], step_limit
+          view[slot][TIME_LSB+:TIME_W], step_limit
       );
       assign start_near[slot] = ~|distance[TIME_W-1:WIN_W] && (distance[WIN_W-1:0] <= coinc_win);
 
       assign next_early[slot] = entry_present[slot] && earlier(
-          entry_reg[slot][TIME_LSB+:TIME_W], next_key
+          view[slot][TIME_LSB+:TIME_W], next_key
       );
       assign next_beyond[slot] = entry_present[slot] && past_window(
-          entry_reg[slot][TIME_LSB+:TIME_W] - next_key, coinc_win
+          view[slot][TIME_LSB+:TIME_W] - next_key, coinc_win
       );
     end
 
     for (slot = 0; slot < SPAN; slot = slot + 1) begin : g_candidate
       localparam [POINTER_W-1:0] POSITION = slot;
-      wire [NEAR_W-1:0] distance = entry_reg[slot][TIME_LSB+:NEAR_W] - head_key[NEAR_W-1:0];
+      wire [NEAR_W-1:0] distance = view[slot][TIME_LSB+:NEAR_W] - head_key[NEAR_W-1:0];
 
       assign entry_present[slot] = (POSITION < available);
       assign low_near[slot] = near_low(distance, coinc_win);
-      assign good[slot] = good_pair(entry_reg[slot][MODULE_LSB+:MOD_W], head_module, min_mod_sep);
+      assign good[slot] = good_pair(view[slot][MODULE_LSB+:MOD_W], head_module, min_mod_sep);
     end
 
     // one window per start
@@ -205,7 +228,7 @@ module bcp_coinc_delayed #(
         if (slot <= start_slot) begin : g_before
           assign far_seen[slot] = 1'b0;
         end else begin : g_after
-          assign far_seen[slot] = far_seen[slot-1] | entry_reg[slot][FAR_BIT];
+          assign far_seen[slot] = far_seen[slot-1] | view[slot][FAR_BIT];
         end
       end
 
@@ -215,8 +238,8 @@ module bcp_coinc_delayed #(
         assign in_range[slot] = start_near[start_slot] && !far_seen[ENTRY] && low_near[ENTRY];
         if (slot < EXAMINED) begin : g_follower
           assign start_good[slot] = good[ENTRY];
-          assign start_repeat[slot] = entry_reg[ENTRY][REPEAT_BIT];
-          assign start_energy[slot*ENERGY_W+:ENERGY_W] = entry_reg[ENTRY][ENERGY_LSB+:ENERGY_W];
+          assign start_repeat[slot] = view[ENTRY][REPEAT_BIT];
+          assign start_energy[slot*ENERGY_W+:ENERGY_W] = view[ENTRY][ENERGY_LSB+:ENERGY_W];
         end
       end
 
