@@ -1174,10 +1174,11 @@ module tb_coinc;
       $fatal(1, "throughput: %0d singles took %0d cycles", builder.singles.size(), run.busy_cycles);
   endtask
 
-  // Singles offered every cycle at about 64 Mcps of stream time, with about
-  // half a pair a single. Under TAKE_ALL_GOODS the unit must take one single a
-  // cycle while the output is not backpressured.
-  task automatic test_rate_take_all();
+  // Singles offered every cycle at about 64 Mcps of stream time. Under
+  // TAKE_ALL_GOODS the unit must take one single a cycle while the output is
+  // not backpressured. MIN_MOD_SEP 1 gives about 0.4 pairs a single and
+  // MIN_MOD_SEP 6, the scanner's fan, about 0.2.
+  task automatic test_rate_take_all(string name, int separation);
     run_config     config_;
     stream_builder builder;
     deferred_run   run;
@@ -1187,19 +1188,21 @@ module tb_coinc;
     config_.window = 262;
     config_.delay_ticks = 64;
     config_.policy = TAKE_ALL_GOODS;
-    config_.separation = 1;
+    config_.separation = separation;
     builder = new();
     t = base_time(config_.seed_coarse);
     for (int i = 0; i < 20000; i++) begin
       t += $urandom_range(0, 2048);
       builder.add(t, $urandom_range(0, 23), $urandom_range(0, 255), $urandom_range(0, 4095));
     end
-    run_and_check(config_, builder.singles, "rate_take_all", run);
+    run_and_check(config_, builder.singles, name, run);
     input_cycles = run.last_take_cycle - run.first_offer_cycle + 1;
-    $display("rate_take_all: %0d singles in %0d input cycles, %0.3f singles a cycle",
-             builder.singles.size(), input_cycles, real'(builder.singles.size()) / input_cycles);
+    $display("%s: %0d singles in %0d input cycles, %0.4f singles a cycle, %0d prompt and %0d delayed pairs",
+             name, builder.singles.size(), input_cycles,
+             real'(builder.singles.size()) / input_cycles, run.model.prompt_pairs,
+             run.model.delayed_pairs);
     if (input_cycles > builder.singles.size() + 8)
-      $fatal(1, "rate_take_all: %0d singles took %0d input cycles", builder.singles.size(),
+      $fatal(1, "%s: %0d singles took %0d input cycles", name, builder.singles.size(),
              input_cycles);
   endtask
 
@@ -1320,7 +1323,8 @@ module tb_coinc;
       "marks": test_marks();
       "drain": test_drain();
       "throughput": test_throughput();
-      "rate_take_all": test_rate_take_all();
+      "rate_take_all": test_rate_take_all(name, 1);
+      "rate_take_all_fan": test_rate_take_all(name, 6);
       "eight_followers_backpressure": test_eight_followers_backpressure();
       "gates": test_gates();
       "gates_before_bound": test_gates_before_bound();
