@@ -293,8 +293,8 @@ An APB write takes effect at the clock edge at which its access phase completes
 belongs to a run when it completes at a later edge than the one at which RUN = 1
 took effect, up to and including the edge at which RUN = 0 takes effect. Every
 other transfer is discarded without being counted. While the block is IDLE or
-DRAINING, every link has ``s_axis_tready`` high, except while a run word held in
-a lane's input register at the start of the drain waits for room.
+DRAINING, every link has ``s_axis_tready`` high, except while a run word taken
+before the drain is still in a lane's input register.
 
 Configuration is static during a run. Every register that shapes the datapath
 is writable only in IDLE. A write to it while running or draining gets PSLVERR
@@ -303,10 +303,24 @@ and has no effect.
 Ingress
 -------
 
-Each lane takes a link word into a one-word input register. ``s_axis_tready``
-is high while the register is empty or its word leaves the register in that
-cycle, so it never depends on the offered word. The word is checked and stored
-from the register, one cycle after its transfer.
+Each lane takes a link word into a one-word input register. The word is checked
+and stored from the register, one cycle after its transfer. ``s_axis_tready`` is
+driven from a flop and never depends on the offered word. It is high only while
+the register is empty or its word is certain to leave in that cycle, and a lane
+takes one word a cycle in normal operation. After the lane takes a single or a
+heartbeat of the run while its MODULE_EN bit is set, ``s_axis_tready`` stays high
+in the next cycle only when all of the following hold in the cycle of the
+transfer:
+
+* B and the run clock R are valid.
+* The sorter holds at most six entries.
+* The word's time t satisfies (t - B) mod 2^32 < 2^16.
+* The sorter is empty, or its earliest entry lies at most 2^16 LSB below B.
+
+Otherwise ``s_axis_tready`` is low from the next cycle for as long as the word is
+in the register, and it rises in the cycle after the word leaves. Link error
+words, words outside a run and words on a lane whose MODULE_EN bit is clear
+never lower it.
 
 Each lane keeps a bound B, the time below which it will output nothing more. B
 starts undefined at the start of a run and never falls. Every single and

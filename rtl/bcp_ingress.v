@@ -43,6 +43,8 @@ module bcp_ingress #(
 
   localparam RANGE_W = 24;
   localparam GAP_W = 27;
+  localparam NEAR_W = KEY_W - 2;
+  localparam [COUNT_W-1:0] ROOM_LIMIT = SORT_DEPTH - 1;
 
   localparam [TIME_W-1:0] DISORDER = `BCP_DISORDER;
   localparam [TIME_W-1:0] SORT_SPAN = `BCP_SORT_SPAN;
@@ -52,6 +54,15 @@ module bcp_ingress #(
   // input register
   wire [ `BCP_LINK_W-1:0] link_word;
   wire                    link_transfer;
+  wire [             1:0] link_kind;
+  wire [ TIME_W-1:NEAR_W] link_high;
+
+  // only the upper bits of the distance to B tell whether the word is near
+  (* maybe_unused *)
+  wire [      NEAR_W-1:0] unused_link_low;
+
+  wire                    link_may_wait;
+  wire                    link_leaves;
   wire                    held_leaves;
 
   // held word
@@ -77,10 +88,7 @@ module bcp_ingress #(
   wire [ SORT_DATA_W-1:0] sorter_head_data;
   wire                    sorter_empty;
   wire                    sorter_full;
-
-  // the empty and full flags say all the lane needs
-  (* maybe_unused *)
-  wire [     COUNT_W-1:0] unused_sorter_count;
+  wire [     COUNT_W-1:0] sorter_count;
 
   // earliest entry against B
   wire [         KEY_W:0] head_difference;
@@ -131,6 +139,8 @@ module bcp_ingress #(
   wire                    single_dropped;
 
   // registers
+  reg                     ready_reg;
+  reg                     ready_next;
   reg                     held_valid_reg;
   reg                     held_valid_next;
   reg                     held_run_reg;
@@ -224,13 +234,22 @@ module bcp_ingress #(
   assign single_dropped = single_counted &
       (timed_out_reg | ~word_in_range | (bound_valid_reg & word_late));
 
-  // tready comes from the held word and lane state only, so no path runs
-  // from the link data to tready. A full sorter holds the word even when its
-  // head leaves in the same cycle, which keeps m_ready out of tready.
+  // tready is a flop, so the wait checks of the held word stay off the link.
+  // After a run word is taken it stays high only when that word cannot wait
+  // in the next cycle. The word is then less than 2^16 above B and no entry
+  // is more than 2^16 below it, so it lies within the span of every entry,
+  // and a sorter of at most six entries still has room after this cycle's
+  // insert.
   assign link_word = {s_axis_tuser, s_axis_tdata};
+  assign link_kind = link_word[`BCP_LINK_KIND];
+  assign {link_high, unused_link_low} = link_word[TIME_W-1:0] - bound_reg;
+  assign link_may_wait = run_active & module_en & ~link_kind[1];
+  assign link_leaves = bound_valid_reg & run_clock_valid & (sorter_count < ROOM_LIMIT) &
+      ~|link_high &
+      (sorter_empty | ~head_offset[KEY_W-1] | head_offset[KEY_W-2]);
   assign held_leaves = ~word_wait;
-  assign s_axis_tready = ~held_valid_reg | held_leaves;
-  assign link_transfer = s_axis_tvalid & s_axis_tready;
+  assign s_axis_tready = ready_reg;
+  assign link_transfer = s_axis_tvalid & ready_reg;
 
   assign sorter_insert = (seeding & word_single) | single_store;
   assign sorter_pop = m_valid & m_ready;
@@ -249,7 +268,7 @@ module bcp_ingress #(
       .pop         (sorter_pop),
       .head_key    (sorter_head_key),
       .head_data   (sorter_head_data),
-      .count       (unused_sorter_count),
+      .count       (sorter_count),
       .empty       (sorter_empty),
       .full        (sorter_full)
   );
@@ -285,9 +304,16 @@ module bcp_ingress #(
   // input register
   always @* begin
     held_valid_next = held_valid_reg;
+    ready_next      = 1'b1;
 
-    if (link_transfer) held_valid_next = 1'b1;
-    else if (held_leaves) held_valid_next = 1'b0;
+    if (link_transfer) begin
+      held_valid_next = 1'b1;
+      ready_next      = ~link_may_wait | link_leaves;
+    end else if (held_leaves) begin
+      held_valid_next = 1'b0;
+    end else begin
+      ready_next = 1'b0;
+    end
   end
 
   // link timer
@@ -315,6 +341,7 @@ module bcp_ingress #(
   // control registers, events one cycle after the word leaves the register
   always @(posedge clk) begin
     if (!rst_n) begin
+      ready_reg       <= 1'b1;
       held_valid_reg  <= 1'b0;
       held_run_reg    <= 1'b0;
       bound_valid_reg <= 1'b0;
@@ -326,6 +353,7 @@ module bcp_ingress #(
       timeout_reg     <= 1'b0;
       link_error_reg  <= 1'b0;
     end else begin
+      ready_reg      <= ready_next;
       held_valid_reg <= held_valid_next;
       if (link_transfer) held_run_reg <= run_active;
       bound_valid_reg <= bound_valid_next;
@@ -342,7 +370,7 @@ module bcp_ingress #(
   // payload registers
   always @(posedge clk) begin
     if (link_transfer) begin
-      held_kind_reg <= link_word[`BCP_LINK_KIND];
+      held_kind_reg <= link_kind;
       held_time_reg <= link_word[SEED_TIME_W-1:0];
       held_data_reg <= {link_word[`BCP_LINK_XTAL], link_word[`BCP_LINK_ENERGY]};
     end

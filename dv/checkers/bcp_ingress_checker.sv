@@ -7,6 +7,7 @@ module bcp_ingress_checker #(
     input                        rst_n,
     input                        s_axis_tvalid,
     input                        s_axis_tready,
+    input [     `BCP_LINK_W-1:0] link_word,
     input [`BCP_RUN_STATE_W-1:0] run_state,
     input                        module_en,
     input [     `BCP_TIME_W-1:0] run_clock,
@@ -27,6 +28,7 @@ module bcp_ingress_checker #(
     input                        timed_out_reg,
     input                        held_valid_reg,
     input                        held_run_reg,
+    input                        held_leaves,
     input                        word_counts,
     input                        word_error,
     input                        word_open,
@@ -57,6 +59,8 @@ module bcp_ingress_checker #(
   logic signed [TIME_W-1:0] shadow_distance;
   logic                     run_idle;
   logic                     run_active;
+  logic               [1:0] link_kind;
+  logic        [TIME_W-1:0] link_delta;
   logic                     timeout_seen_reg;
   logic                     output_seen_reg;
   logic        [TIME_W-1:0] output_time_reg;
@@ -81,6 +85,8 @@ module bcp_ingress_checker #(
   assign shadow_distance = $signed(bound_reg - shadow_head);
   assign run_idle = (run_state == `BCP_STATE_IDLE);
   assign run_active = (run_state == `BCP_STATE_RUNNING);
+  assign link_kind = link_word[`BCP_LINK_KIND];
+  assign link_delta = link_word[TIME_W-1:0] - bound_reg;
 
   // run history
   always_ff @(posedge clk) begin
@@ -197,10 +203,25 @@ module bcp_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) run_idle |=> !run_idle || !m_valid);
 
   // link handshake
-  ready_low_on_open_lane :
+  wait_on_open_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !s_axis_tready |-> held_valid_reg && word_counts && !word_error &&
+    held_valid_reg && !held_leaves |-> word_counts && !word_error &&
         (!run_clock_valid || word_open && bound_valid_reg));
+
+  ready_low_on_run_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !s_axis_tready |-> held_valid_reg && word_counts && !word_error);
+
+  ready_with_held_leaving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tready && held_valid_reg |-> held_leaves);
+
+  ready_after_near_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tvalid && s_axis_tready && run_active && module_en && !link_kind[1] &&
+        bound_valid_reg && run_clock_valid && shadow_count_reg < SORT_DEPTH - 1 &&
+        link_delta < 32'h1_0000 && (shadow_count_reg == 0 || shadow_distance <= 32'sh1_0000)
+        |=> s_axis_tready);
 
   held_from_run :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,6 +279,7 @@ bind bcp_ingress bcp_ingress_checker #(
     .rst_n          (rst_n),
     .s_axis_tvalid  (s_axis_tvalid),
     .s_axis_tready  (s_axis_tready),
+    .link_word      (link_word),
     .run_state      (run_state),
     .module_en      (module_en),
     .run_clock      (run_clock),
@@ -278,6 +300,7 @@ bind bcp_ingress bcp_ingress_checker #(
     .timed_out_reg  (timed_out_reg),
     .held_valid_reg (held_valid_reg),
     .held_run_reg   (held_run_reg),
+    .held_leaves    (held_leaves),
     .word_counts    (word_counts),
     .word_error     (word_error),
     .word_open      (word_open),
