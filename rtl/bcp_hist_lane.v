@@ -16,8 +16,8 @@ module bcp_hist_lane #(
   wire [  SUM_W-1:0] extended;
   wire [  SUM_W-1:0] step;
   wire [  SUM_W-1:0] sum;
-  wire [  SUM_W-1:0] high;
-  wire [  SUM_W-1:0] low;
+  wire [  BIN_W-1:0] high;
+  wire [  BIN_W-1:0] low;
   wire [COUNT_W-1:0] excess;
   wire               over;
   wire               under;
@@ -27,15 +27,18 @@ module bcp_hist_lane #(
   assign sum = negative ? extended - step : extended + step;
 
   // limits, unsigned when separate and signed when subtracting
-  assign high = delay_mode ? {2'b00, {BIN_W{1'b1}}} : {3'b000, {(BIN_W - 1) {1'b1}}};
-  assign low = delay_mode ? {SUM_W{1'b0}} : {3'b111, {(BIN_W - 1) {1'b0}}};
+  assign high = delay_mode ? {BIN_W{1'b1}} : {1'b0, {(BIN_W - 1) {1'b1}}};
+  assign low = delay_mode ? {BIN_W{1'b0}} : {1'b1, {(BIN_W - 1) {1'b0}}};
 
-  assign over = !negative && ($signed(sum) > $signed(high));
-  assign under = negative && ($signed(sum) < $signed(low));
+  // The sum stays within one step of the bin range, so its top bits tell
+  // whether it passed a limit and no comparator is needed.
+  assign over = !negative && (delay_mode ? sum[BIN_W] : !sum[SUM_W-1] && sum[BIN_W-1]);
+  assign under = negative && sum[SUM_W-1] && (delay_mode || !sum[BIN_W-1]);
+
   // the overshoot never exceeds the count, so its low bits are enough
   assign excess = over ? sum[COUNT_W-1:0] - high[COUNT_W-1:0] : low[COUNT_W-1:0] - sum[COUNT_W-1:0];
 
-  assign result = over ? high[BIN_W-1:0] : under ? low[BIN_W-1:0] : sum[BIN_W-1:0];
+  assign result = over ? high : under ? low : sum[BIN_W-1:0];
   assign lost = (over || under) ? excess : {COUNT_W{1'b0}};
 
 endmodule
