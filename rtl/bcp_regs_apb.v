@@ -98,6 +98,7 @@ module bcp_regs_apb (
   reg                          apb_read_only_reg;
   reg                          apb_idle_only_reg;
   reg                          apb_range_error_reg;
+  reg                          apb_run_start_reg;
   wire [       APB_ADDR_W-1:0] apb_address;
   wire [        COUNTER_W-1:0] counter_value;
   wire                         counter_hit;
@@ -358,7 +359,9 @@ module bcp_regs_apb (
   // The decode is captured in every cycle and the value taken in the setup
   // phase is used in the access phase, so prdata and pslverr come from flops.
   // Write data is taken from the bus in the access phase, where APB holds it
-  // stable. A setup phase held in reset still decodes, because these flops
+  // stable. The range checks and the RUN bit of a write are taken in the setup
+  // phase, where the data is already valid, to keep the data off the write
+  // enables. A setup phase held in reset still decodes, because these flops
   // have no reset.
   always @(posedge clk) begin
     apb_address_reg     <= apb_address;
@@ -368,13 +371,13 @@ module bcp_regs_apb (
     apb_read_only_reg   <= decode_read_only;
     apb_idle_only_reg   <= decode_idle_only;
     apb_range_error_reg <= decode_range_error;
+    apb_run_start_reg   <= (apb_address == `BCP_REG_RUN) & s_apb_pwdata[`BCP_RUN_RUN];
   end
 
 
   // access phase
   assign apb_access = s_apb_psel & s_apb_penable;
-  assign apb_run_refused = (apb_address_reg == `BCP_REG_RUN) & s_apb_pwdata[`BCP_RUN_RUN] &
-      draining;
+  assign apb_run_refused = apb_run_start_reg & draining;
   assign apb_table_lut = (apb_address_reg == `BCP_REG_LUT_DATA);
   assign apb_table = (apb_address_reg == `BCP_REG_CAL_DATA) | apb_table_lut;
   assign apb_table_refused = apb_table & ~idle;
