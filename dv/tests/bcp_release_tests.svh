@@ -1472,6 +1472,7 @@ class bcp_test_stress48 extends bcp_release_test;
   logic [31:0]     ring_tail;
   int unsigned     burst_count;
   int              failed_targets;
+  bit              correlated_only;
 
   protected bit servicing;
   protected bit service_done;
@@ -1480,6 +1481,7 @@ class bcp_test_stress48 extends bcp_release_test;
     super.new(env, "stress48");
     cycle_budget = 6_000_000;
     void'($value$plusargs("STRESS_SINGLES=%d", target_singles));
+    correlated_only = $test$plusargs("STRESS_CORRELATED_ONLY");
   endfunction
 
   function void configure();
@@ -1907,8 +1909,10 @@ class bcp_test_stress48 extends bcp_release_test;
 
   task body();
     correlated_run();
-    uncorrelated_run();
-    burst_run();
+    if (!correlated_only) begin
+      uncorrelated_run();
+      burst_run();
+    end
     if (failed_targets != 0) bcp_error(name, $sformatf("%0d targets missed", failed_targets));
   endtask
 endclass
