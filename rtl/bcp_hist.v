@@ -198,11 +198,11 @@ module bcp_hist #(
   reg  [   SLOTS-1:0] slot_match;
   reg  [   SLOTS-1:0] slot_full;
   reg  [   SLOTS-1:0] slot_open;
+  reg  [   SLOTS-1:0] slot_vacant;
   reg                 free_found;
   reg  [  SLOT_W-1:0] free_slot;
-  reg  [   SLOTS-1:0] slot_equal;
   reg                 write_settle_reg;
-  reg  [  SLOT_W-1:0] settle_slot_reg;
+  reg  [  WORD_W-1:0] settle_word_reg;
   wire                settle_match;
   wire                head_merge;
   wire                head_read;
@@ -213,8 +213,7 @@ module bcp_hist #(
     integer slot;
     integer lane;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_equal[slot] = (slot_word_reg[slot] == head_word_reg);
-      slot_match[slot] = slot_busy[slot] && slot_equal[slot];
+      slot_match[slot] = slot_busy[slot] && (slot_word_reg[slot] == head_word_reg);
 
       slot_full[slot]  = 1'b0;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -231,22 +230,24 @@ module bcp_hist #(
     end
   end
 
+  // A slot applied in this cycle is taken again at once. Its word and counts
+  // are still read by the apply, and the new ones are stored at the edge.
   always @* begin : free_search
     integer slot;
     free_found = 1'b0;
     free_slot  = {SLOT_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (!free_found && !slot_busy[slot]) begin
+      slot_vacant[slot] = !slot_busy[slot] || (apply_fire && (apply_slot == slot[SLOT_W-1:0]));
+      if (!free_found && slot_vacant[slot]) begin
         free_found = 1'b1;
         free_slot  = slot[SLOT_W-1:0];
       end
     end
   end
 
-  // A slot is free again in the cycle after its apply, while its table row
-  // still settles. The slot word register still holds the word then, so the
-  // head waits on it until the row can be read.
-  assign settle_match = write_settle_reg && slot_equal[settle_slot_reg];
+  // The table row written in the previous cycle still settles and cannot be
+  // matched, so a head with its word waits on a copy of the word.
+  assign settle_match = write_settle_reg && (settle_word_reg == head_word_reg);
 
   assign head_merge = head_valid_reg && |(slot_match & slot_open);
   assign head_read = head_valid_reg && !(|slot_match) && !settle_match && !table_match &&
@@ -304,33 +305,33 @@ module bcp_hist #(
     end
   end
 
-  // read slots in issue order, matched to the returning data
-  wire                     order_ready;
-  wire                     order_valid;
-  wire [ORDER_COUNT_W-1:0] order_count;
+  // Read slots in issue order, matched to the returning data. Every read slot
+  // has one place, and a slot taken again in its apply cycle is pushed as it
+  // is popped, also when all places are used. The count is left for the
+  // checker.
+  reg [       SLOT_W-1:0] order_slot_reg          [0:SLOTS-1];
+  reg [       SLOT_W-1:0] order_write_pointer_reg;
+  reg [       SLOT_W-1:0] order_read_pointer_reg;
+  reg [ORDER_COUNT_W-1:0] order_count_reg;
 
-  bcp_fifo #(
-      .DEPTH(SLOTS),
-      .WIDTH(SLOT_W)
-  ) order (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (1'b0),
-      .s_valid(head_read),
-      .s_ready(order_ready),
-      .s_data (free_slot),
-      .m_valid(order_valid),
-      .m_ready(read_fire),
-      .m_data (read_slot),
-      .count  (order_count)
-  );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_write_pointer_reg <= {SLOT_W{1'b0}};
+      order_read_pointer_reg  <= {SLOT_W{1'b0}};
+      order_count_reg         <= {ORDER_COUNT_W{1'b0}};
+    end else begin
+      if (head_read) order_write_pointer_reg <= order_write_pointer_reg + 1'b1;
+      if (read_fire) order_read_pointer_reg <= order_read_pointer_reg + 1'b1;
+      if (head_read && !read_fire) order_count_reg <= order_count_reg + 1'b1;
+      if (!head_read && read_fire) order_count_reg <= order_count_reg - 1'b1;
+    end
+  end
 
-  // Every read slot has a place in the queue and data only returns for a
-  // read slot. The count and flags are left for the checker.
-  (* maybe_unused *)
-  wire [ORDER_COUNT_W+1:0] unused_counts;
+  always @(posedge clk) begin
+    if (head_read) order_slot_reg[order_write_pointer_reg] <= free_slot;
+  end
 
-  assign unused_counts = {order_ready, order_valid, order_count};
+  assign read_slot = order_slot_reg[order_read_pointer_reg];
 
   // Write table. Entries are taken at the tail when a word is applied, leave
   // through the AW and W pointers, and stop awaiting B at the head, where the
@@ -590,7 +591,7 @@ module bcp_hist #(
       slot_source_reg[slot] <= slot_source_next[slot];
     end
     slot_negative_reg <= slot_negative_next;
-    settle_slot_reg   <= apply_slot;
+    settle_word_reg   <= apply_word;
     ar_word_reg       <= ar_word_next;
   end
 

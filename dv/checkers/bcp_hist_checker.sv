@@ -58,8 +58,7 @@ module bcp_hist_checker #(
     input logic [        $clog2(WRITES):0] write_address_pointer,
     input logic [        $clog2(WRITES):0] write_data_pointer,
     input logic                            write_settle,
-    input logic [       $clog2(SLOTS)-1:0] apply_slot,
-    input logic [       $clog2(SLOTS)-1:0] settle_slot
+    input logic [         `BCP_ADDR_W-4:0] settle_word
 );
 
   localparam int LANES = 4;
@@ -276,12 +275,10 @@ module bcp_hist_checker #(
       TOTAL_W'(address_level) == address_sent_reg - responses_reg &&
       TOTAL_W'(data_level) == data_sent_reg - responses_reg);
 
-  // the row pushed last is held by its settling slot
-  write_settles_in_slot :
+  // the word of the row pushed last is kept while the row settles
+  write_settle_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_push |=> write_settle && settle_slot == $past(
-      apply_slot
-  ) && slot_word[settle_slot] == $past(
+      write_push |=> write_settle && settle_word == $past(
       apply_word
   ));
 
@@ -483,7 +480,7 @@ bind bcp_hist bcp_hist_checker #(
     .slot_word            (slot_word_reg),
     .slot_count           (slot_count_reg),
     .slot_source          (slot_source_reg),
-    .order_count          (order_count),
+    .order_count          (order_count_reg),
     .write_busy           (write_busy_reg),
     .write_live           (write_live_reg),
     .write_settling       (write_settling),
@@ -502,13 +499,12 @@ bind bcp_hist bcp_hist_checker #(
     .fifo_settle          (fifo_settle_reg),
     .fifo_write_pointer   (fifo_write_pointer_reg),
     .fifo_read_pointer    (fifo_read_pointer_reg),
-    .order_storage        (order.storage_reg),
-    .order_read_pointer   (order.read_pointer_reg),
+    .order_storage        (order_slot_reg),
+    .order_read_pointer   (order_read_pointer_reg),
     .ar_valid             (ar_valid_reg),
-    .order_write_pointer  (order.write_pointer_reg),
+    .order_write_pointer  (order_write_pointer_reg),
     .write_address_pointer(write_address_pointer_reg),
     .write_data_pointer   (write_data_pointer_reg),
     .write_settle         (write_settle_reg),
-    .apply_slot           (apply_slot),
-    .settle_slot          (settle_slot_reg)
+    .settle_word          (settle_word_reg)
 );

@@ -230,8 +230,8 @@ module bcp_hist_formal (
   wire       order_second;
 
   assign read_slots   = (dut.slot_state_reg[1:0] == SLOT_READ) + (dut.slot_state_reg[3:2] == SLOT_READ);
-  assign order_first = dut.order.storage_reg[dut.order.read_pointer_reg];
-  assign order_second = dut.order.storage_reg[!dut.order.read_pointer_reg];
+  assign order_first = dut.order_slot_reg[dut.order_read_pointer_reg];
+  assign order_second = dut.order_slot_reg[!dut.order_read_pointer_reg];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -250,13 +250,13 @@ module bcp_hist_formal (
               dut.increments.g_behavioral.write_row_reg == !dut.fifo_write_pointer_reg));
 
       // every read slot is queued once and has its read issued or pending
-      assert (dut.order.count_reg == read_slots);
-      assert (dut.order.write_pointer_reg ==
-              (dut.order.read_pointer_reg ^ (dut.order.count_reg == 2'd1)));
-      assert (dut.order.count_reg == 0 || (order_first ? dut.slot_state_reg[3:2] : dut.slot_state_reg[1:0]) == SLOT_READ);
-      assert (dut.order.count_reg != 2 || order_first != order_second);
+      assert (dut.order_count_reg == read_slots);
+      assert (dut.order_write_pointer_reg ==
+              (dut.order_read_pointer_reg ^ (dut.order_count_reg == 2'd1)));
+      assert (dut.order_count_reg == 0 || (order_first ? dut.slot_state_reg[3:2] : dut.slot_state_reg[1:0]) == SLOT_READ);
+      assert (dut.order_count_reg != 2 || order_first != order_second);
       assert (reads_open_reg <= 2);
-      assert (dut.order.count_reg == reads_open_reg + dut.ar_valid_reg);
+      assert (dut.order_count_reg == reads_open_reg + dut.ar_valid_reg);
 
       // table pointers, busy rows and the bus
       assert (table_level <= 2);
@@ -268,9 +268,8 @@ module bcp_hist_formal (
       assert (!dut.write_settle_reg || (table_level != 0 &&
               dut.writes.g_behavioral.write_row_reg == !dut.write_tail_reg[0]));
 
-      // the slot of the row written last still holds its word
-      assert (!dut.write_settle_reg ||
-              dut.slot_word_reg[dut.settle_slot_reg] == table_word[!dut.write_tail_reg[0]]);
+      // the word of the row written last is kept while the row settles
+      assert (!dut.write_settle_reg || dut.settle_word_reg == table_word[!dut.write_tail_reg[0]]);
 
       // an older write of a word is followed by the live one
       assert (!(dut.write_busy_reg[0] && !dut.write_live_reg[0]) ||
@@ -308,12 +307,15 @@ module bcp_hist_formal (
     end
   end
 
-  // forwarding reachable: at a B response, and held for the tail
+  // forwarding reachable: at a B response, and held for the tail; a slot
+  // read again in its apply cycle with the read queue full
   always @(posedge clk) begin
     if (rst_n) begin
       cover (dut.forward_fire && m_axi_bvalid && dut.forward_source == head_index);
       cover (dut.head_forward && m_axi_bvalid && dut.table_entry == head_index);
       cover (dut.forward_fire && dut.tail_held && tracked_apply && outstanding_reg == 2);
+      cover (dut.head_read && dut.read_fire && dut.free_slot == dut.apply_slot &&
+             dut.order_count_reg == 2);
     end
   end
 
