@@ -121,11 +121,17 @@ class bcp_env;
     return 1;
   endfunction
 
+  // Poll in every cycle. An idle link makes a heartbeat every 16 cycles that
+  // waits one cycle in its buffer, so a poll every 16 cycles can meet it each
+  // time and never see the links idle.
   task wait_links_idle(longint unsigned max_cycles = 1_000_000);
     longint unsigned limit;
     limit = bcp_cycle() + max_cycles;
     while (!links_idle()) begin
-      if (bcp_cycle() >= limit) bcp_fail("links still hold words");
+      if (bcp_cycle() >= limit) begin
+        foreach (links[i]) if (!links[i].idle()) bcp_info("env", links[i].summary());
+        bcp_fail("links still hold words");
+      end
       @(sys.cb);
     end
   endtask

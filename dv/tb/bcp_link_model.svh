@@ -120,9 +120,9 @@ class bcp_link_model;
 
   function string summary();
     return $sformatf(
-        "lane %0d: loaded %0d sent %0d lost %0d suppressed %0d, heartbeats %0d lost %0d, other %0d lost %0d, max fill %0d",
+        "lane %0d: loaded %0d sent %0d lost %0d suppressed %0d, heartbeats %0d lost %0d, other %0d lost %0d, max fill %0d, %0d due later, %0d words buffered",
         lane, loaded_singles, sent_singles, lost_singles, suppressed_singles, sent_heartbeats,
-        lost_heartbeats, sent_other, lost_other, max_fill);
+        lost_heartbeats, sent_other, lost_other, max_fill, pending.size(), buffer.size());
   endfunction
 
   protected function bit in_span(const ref span_t spans[$], input longint unsigned cycle);

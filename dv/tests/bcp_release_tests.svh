@@ -1648,7 +1648,7 @@ class bcp_test_stress48 extends bcp_release_test;
     end
     span_last = from;
     sleep_until(span_last + 64);
-    while (!env.links_idle()) sleep(16);
+    env.wait_links_idle(100_000);
   endtask
 
   function void check_counters(string label, int unsigned lost);
@@ -1890,7 +1890,7 @@ class bcp_test_stress48 extends bcp_release_test;
       sleep(400);
     end
     sleep_until(burst_last + 64);
-    while (!env.links_idle()) sleep(16);
+    env.wait_links_idle(100_000);
     sb.finish_run();
     sb.check_run("64 Mcps burst");
     lost = link_losses() - lost_before;
