@@ -220,6 +220,84 @@ class bcp_test_reset_draining extends bcp_hist_test;
   endtask
 endclass
 
+// RUN = 0 while a silent lane holds the merge and the other lanes' words wait
+// on their links, then a second run on the same lanes.
+class bcp_test_drain_stalled_merge extends bcp_scored_test;
+  protected bit drained;
+  protected logic [BCP_LANES-1:0] held;
+
+  function new(bcp_env env);
+    super.new(env, "drain_stalled_merge");
+    cycle_budget = 60_000;
+  endfunction
+
+  // The links overflow while the merge stands, which loses words in front of
+  // the block and is outside the check. The rate is low enough that the span
+  // wait comes long before a sorter fills.
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 8.0e6;
+    env.allow_lost_singles = 1;
+  endfunction
+
+  protected task watch_ready();
+    while (!drained) begin
+      logic [BCP_LANES-1:0] ready;
+      logic [BCP_LANES-1:0] stalled;
+      @(env.bus.cb);
+      ready = env.bus.cb.tready;
+      stalled = ~ready & ~held;
+      if (stalled != 0)
+        bcp_error(name, $sformatf("lanes %h lower tready again after their run word left", stalled));
+      held &= ~ready;
+    end
+  endtask
+
+  task body();
+    longint unsigned now;
+    longint unsigned silent_from;
+    longint unsigned stop_at;
+    logic [BCP_LANES-1:0] waiting;
+    int silent;
+
+    silent = $urandom_range(23, 0);
+    sb.settings.link_timeout = $urandom_range(1, 0) ? 120 : 0;
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+    silent_from = $urandom_range(1, 0) ? now : now + $urandom_range(1_500, 500);
+    stop_at = silent_from + $urandom_range(5_000, 600);
+    env.links[silent].add_dead(silent_from, stop_at + 200);
+    start_traffic(8_000);
+
+    env.wait_cycle(stop_at);
+    waiting = env.bus.cb.tvalid & ~env.bus.cb.tready;
+    if (waiting == 0) bcp_error(name, "no lane waits on its link at RUN = 0");
+    bcp_info(name, $sformatf("lane %0d silent from cycle %0d, RUN = 0 at cycle %0d, LINK_TIMEOUT %0d, lanes %h waiting",
+                             silent, silent_from - now, stop_at - now, sb.settings.link_timeout, waiting));
+
+    // A lane may keep tready low after RUN = 0 only until the run word in its
+    // input register has left.
+    env.stop_run();
+    drained = 0;
+    held = '1;
+    fork
+      watch_ready();
+    join_none
+    env.wait_done(200_000);
+    drained = 1;
+    sb.finish_drained();
+    sb.check_run("stalled drain");
+    if (sb.model.timeout_status != 0) bcp_error(name, "a lane was predicted to time out");
+
+    // nothing of the first run may reach the second
+    env.wait_links_idle(20_000);
+    env.wait_cycles(100);
+    sb.settings.link_timeout = 100;
+    scored_random_run(4_000, "after the stalled drain");
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_cover_test(string name, bcp_env env);
   case (name)
     "hist_write_errors": begin
@@ -228,6 +306,10 @@ function automatic bcp_base_test bcp_create_cover_test(string name, bcp_env env)
     end
     "reset_draining": begin
       bcp_test_reset_draining test = new(env);
+      return test;
+    end
+    "drain_stalled_merge": begin
+      bcp_test_drain_stalled_merge test = new(env);
       return test;
     end
     default: return null;
