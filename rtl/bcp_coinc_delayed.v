@@ -113,7 +113,9 @@ module bcp_coinc_delayed #(
   wire [ STARTS*8-1:0] start_emit;
   wire [   STARTS-1:0] start_multiple;
   wire [   STARTS-1:0] start_truncated;
+  wire [   STARTS-1:0] start_emitting;
   reg                  complete;
+  reg                  emitting;
   wire                 bound_passed;
   wire [   STARTS-1:0] next_early;
   wire [   STARTS-1:0] next_beyond;
@@ -254,7 +256,8 @@ module bcp_coinc_delayed #(
           .complete         (start_complete[start_slot]),
           .emit_mask        (start_emit[start_slot*8+:8]),
           .multiple         (start_multiple[start_slot]),
-          .truncated        (start_truncated[start_slot])
+          .truncated        (start_truncated[start_slot]),
+          .emitting         (start_emitting[start_slot])
       );
     end
   endgenerate
@@ -265,12 +268,14 @@ module bcp_coinc_delayed #(
     emit_mask = start_emit[7:0];
     multiple  = start_multiple[0];
     truncated = start_truncated[0];
+    emitting  = start_emitting[0];
     for (start = 1; start < STARTS; start = start + 1) begin
       if (skip == start[SKIP_W-1:0]) begin
         complete  = start_complete[start];
         emit_mask = start_emit[start*8+:8];
         multiple  = start_multiple[start];
         truncated = start_truncated[start];
+        emitting  = start_emitting[start];
       end
     end
   end
@@ -278,7 +283,7 @@ module bcp_coinc_delayed #(
   assign bound_passed = closed || (bound_valid && past_window(bound - head_key, coinc_win));
 
   assign decide = head_valid && settled && (complete || bound_passed) &&
-      (~|emit_mask || result_free);
+      (!emitting || result_free);
 
   // The opener behind the head is retired with it when its window is empty,
   // that is when the first single at or after its key is already past the

@@ -171,6 +171,8 @@ module bcp_coinc_prompt #(
 
   assign bound_passed = closed || (bound_valid && past_window(bound - opener_time_reg, coinc_win));
 
+  wire emitting;
+
   bcp_coinc_window decision (
       .policy           (policy),
       .bound_passed     (bound_passed),
@@ -182,11 +184,12 @@ module bcp_coinc_prompt #(
       .complete         (complete),
       .emit_mask        (emit_mask),
       .multiple         (multiple),
-      .truncated        (truncated)
+      .truncated        (truncated),
+      .emitting         (emitting)
   );
 
   // A window without pairs takes no result slot, so it never waits for one.
-  assign decide  = present && is_opener && complete && !settling && (~|emit_mask || result_free);
+  assign decide  = present && is_opener && complete && !settling && (!emitting || result_free);
   assign advance = present && !settling && (!is_opener || decide);
 
   always @(posedge clk) begin

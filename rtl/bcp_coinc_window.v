@@ -11,7 +11,8 @@ module bcp_coinc_window (
     output                     complete,
     output [              7:0] emit_mask,
     output                     multiple,
-    output                     truncated
+    output                     truncated,
+    output                     emitting
 );
 
   localparam EXAMINED = 8;
@@ -103,5 +104,9 @@ module bcp_coinc_window (
   end
 
   assign emit_mask = policy_mask;
+
+  // Pairs to emit are found without the energy tournament, so a decision
+  // that waits for a free result slot does not also wait for the winner.
+  assign emitting = (|good_followers) && !((policy == `BCP_POLICY_KILL_MULTIPLES) && multiple);
 
 endmodule
