@@ -41,6 +41,7 @@ else
 export DESIGN_NICKNAME = $(BCP_UNIT)
 export CORE_MARGIN = 20
 export MACRO_PLACE_HALO = 20 20
+export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_place.tcl
 export PDN_TCL = $(BCP_ROOT)/syn/pdn.tcl
 export POST_FINAL_REPORT_TCL = $(BCP_ROOT)/syn/pnr_final.tcl
 endif
@@ -60,20 +61,21 @@ export PLACE_DENSITY = 0.60
 endif
 
 # The two calibration macros are 784 um wide and stack to 963 um, so the die
-# is set by them and the cells take the strip beside them.
+# is set by them and the cells take the strip beside them and the channel
+# between them.
 ifeq ($(BCP_UNIT),calib)
 export DESIGN_NAME = bcp_calib
 BCP_SRAM_MACROS = RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist
-export DIE_AREA = 0 0 1250 1100
-export CORE_AREA = 20 20 1230 1080
+export DIE_AREA = 0 0 1250 1250
+export CORE_AREA = 20 20 1230 1230
 export PLACE_DENSITY = 0.55
 endif
 
 ifeq ($(BCP_UNIT),coinc)
 export DESIGN_NAME = bcp_coinc
 BCP_SRAM_MACROS = RM_IHPSG13_2P_256x32_c2_bm_bist
-export DIE_AREA = 0 0 1200 1200
-export CORE_AREA = 20 20 1180 1180
+export DIE_AREA = 0 0 1300 1300
+export CORE_AREA = 20 20 1280 1280
 export PLACE_DENSITY = 0.60
 endif
 
