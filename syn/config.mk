@@ -73,7 +73,7 @@ endif
 
 ifeq ($(BCP_UNIT),coinc)
 export DESIGN_NAME = bcp_coinc
-BCP_SRAM_MACROS = RM_IHPSG13_2P_256x32_c2_bm_bist
+BCP_SRAM_MACROS = RM_IHPSG13_2P_64x32_c2
 export DIE_AREA = 0 0 1300 1300
 export CORE_AREA = 20 20 1280 1280
 export PLACE_DENSITY = 0.60
