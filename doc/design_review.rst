@@ -86,8 +86,9 @@ are top-level tests of ``dv/tests/tests.list``.
      - high
      - One prompt and one delayed decision per cycle. Only windows with pairs
        use output cycles.
-     - ``stress48`` (64 Mcps burst), coincidence ``throughput``. The burst
-       phase of ``stress48`` is not reached at present; see the known issues
+     - ``stress48`` (64 Mcps burst), coincidence ``throughput``,
+       ``rate_take_all`` and ``rate_take_all_fan``. The burst phase of
+       ``stress48`` still falls short of the offered rate; see the known issues
        in the README.
    * - DR-10
      - At 48 Mcps with a 4 ns window and fan 6, randoms and delays alone offer
@@ -102,8 +103,7 @@ are top-level tests of ``dv/tests/tests.list``.
      - high
      - The target is checked under TAKE_ALL_GOODS with tau = (W + 1) LSB over
        fan-allowed module pairs.
-     - ``stress48`` (uncorrelated run), which is not reached at present; see
-       the known issues in the README.
+     - ``stress48`` (uncorrelated run).
    * - DR-12
      - Recounted at the library's flop area, the plan came to about 2.2 mm2.
      - high
