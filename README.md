@@ -25,23 +25,24 @@ The specification is `doc/interface.rst`, and the design review table is
 
 | Unit | Module | Contents |
 |---|---|---|
-| ingress | `bcp_ingress` (24) | input register, 8-entry sorter with 18-bit keys held in place and ordered by rank, lane bound from heartbeats and singles, late drops against the bound, range drops against the run clock, span wait, link timeout, module enable |
+| ingress | `bcp_ingress` (24) | input register with TREADY from a flop, 8-entry sorter with 18-bit keys held in place and ordered by rank, lane bound from heartbeats and singles, late drops against the bound, range drops against the run clock, span wait, link timeout, module enable |
 | merge | `bcp_merge`, `bcp_merge_node` | 23 registered nodes carrying head, bound and closed flag in 27-bit time, the 32-bit time rebuilt after the root, one single a cycle |
 | calibration | `bcp_calib` | 6,144-entry gain and offset SRAM, energy window, offset, 8-entry re-sort on the common sorter |
-| coincidence | `bcp_coinc` and `bcp_coinc_*` | recent-singles buffer stored once with narrow copies for the window decisions, prompt and delayed windows, fan, repeat hits with narrow history, the three policies (MAX_ENERGY by a comparison tree), 128-entry delay buffer with a two-entry prefetch, time marks, gate words |
+| coincidence | `bcp_coinc` and `bcp_coinc_*` | recent-singles buffer stored once with narrow copies for the window decisions, prompt and delayed windows, fan, repeat hits with narrow history, the three policies (MAX_ENERGY by a comparison tree), 128-entry delay buffer in two banks with a six-entry prefetch ring, two delayed openers retired in a cycle when the second window is empty, time marks, gate words |
 | LOR binning | `bcp_lor` | sinogram view, radial and plane, ToF bins from an edge ladder, word address |
-| histogrammer | `bcp_hist`, `bcp_hist_lane` | 32-entry increment FIFO, 8 read-modify-write slots with merging, write table with forwarding to a word whose write awaits B, saturation |
+| histogrammer | `bcp_hist`, `bcp_hist_lane` | 32-entry increment FIFO, 8 read-modify-write slots with merging, a slot reused in its apply cycle, write table with forwarding to a word whose write awaits B, saturation |
 | list-mode writer | `bcp_list` | 64-entry FIFO, loss markers, bursts into a ring |
 | AXI master | `bcp_axi` | round-robin write arbiter, W in AW order, B by ID, read path |
 | registers | `bcp_regs` and `bcp_regs_*` | APB3 register map, table windows, run control with one registered run-state copy for every lane and unit, counters, interrupt |
 | top | `bcp_top` | run seed and run clock, reset gating of the handshakes |
 
 The calibration SRAM (a 2048x64 and a 1024x64 single-port macro), the delay
-buffer (two 2P 256x32 macros) and the list FIFO (two 2P 64x32 macros) are the
-only SRAM macros. Arrays written once and read many times (the sorter entries of
-every lane and of the re-sort, the recent-singles buffer, the plane table, the
-ToF edge ladder, the histogram FIFO and write table) are latch register files
-behind `bcp_latch_rf`, with one clock gate per row. Every other array is flops.
+buffer (four 2P 64x32 macros, two a bank) and the list FIFO (two 2P 64x32
+macros) are the only SRAM macros. Arrays written once and read many times (the
+sorter entries of every lane and of the re-sort, the recent-singles buffer, the
+plane table, the ToF edge ladder, the histogram FIFO and write table) are latch
+register files behind `bcp_latch_rf`, with one clock gate per row. Every other
+array is flops.
 
 ## Build and test
 
@@ -63,11 +64,49 @@ the OpenROAD flow scripts for `make synth`.
 | `make ci` | lint, elab, formal, all tests on the coverage build with the coverage check, and the mutant shares, ending with `N passed, N failed` |
 | `make gl-test` | `prompts_rand` on seed 11 on the flat netlist of `make synth` in the Verilator testbench |
 | `make gl-reset-x` | the netlist of `make synth` in Icarus Verilog from X, with a check that every control output is known after reset, and the same check on the RTL |
+| `make pnr UNIT=calib` | the OpenROAD flow for IHP SG13G2 on one layout unit (`ingress`, `merge`, `calib`, `coinc`, `lor`, `hist`, `list`, `regs`) to detailed route and the final report at both corners, then its row of the layout table |
+| `make pnr` | every layout unit in turn, then the layout table of all eight |
+| `make pnr-report` | the layout table from the flow's reports, failing on a missing report or a line it cannot parse |
 
 CI runs `bash .ci/run`, which installs the packages that the checks use and
 calls `make ci`. The full output of every test run is kept in
 `build/logs/<bench>-<test>-<seed>.log` (`build/coverage/logs/` for coverage
 runs).
+
+## Layout
+
+The block is laid out unit by unit, because it is far larger than one flat
+run of the flow can take in reasonable time. One configuration,
+`syn/config.mk`, serves every unit, and `UNIT=` picks the design, its SRAM
+macros, the die and the placement density. The units are one ingress lane
+(`bcp_ingress`), the merge tree, calibration with its two SRAM macros,
+coincidence with the four delay-buffer macros, LOR binning, the histogrammer,
+the list writer with the AXI arbiter (`syn/bcp_list_axi.v`, a wrapper used only
+for layout, with the list FIFO macros) and the register block.
+
+`syn/constraint.sdc` is the one SDC of the block and of every unit. The clock is
+15.625 ns. The block's ports get 30 % of the period outside the block as their
+maximum delay and 5 % as their minimum. A port between two units is split by
+the group of its path, and the file gives each group's share of the period for
+the driving unit, for the wires of the top level and for the receiving unit.
+Both the slow and the fast corner are analysed, with the SRAM libraries of each
+corner and a hold margin of 0.2 ns. `syn/pdn.tcl` joins the macros' VDD!,
+VDDARRAY! and VSS! from Metal4 to Metal5 stripes, and `syn/macro_place.tcl`
+places the macros at the left of the core with their pins facing the cells.
+
+A unit passes when every net is routed, the router reports no DRC violation and
+neither the setup slack at the slow corner nor the hold slack at the fast corner
+is negative.
+
+Only the calibration unit has been run so far, with the RTL of this release for
+that unit, and its run did not reach the final report. After global route its
+worst setup slack at the slow corner was -0.101 ns (the `m_valid` output, from
+the re-sort's rank flops through the release subtraction) and its worst hold
+slack at the fast corner +0.201 ns, with 9,025 cells and 124,194 um2 of
+standard cells. The last iteration of detailed route ended with no violation.
+The placement and routing of this 7,000-cell unit took more than two hours,
+most of it in timing repair, so the eight units do not fit in one run of a few
+hours on this machine.
 
 ## Gate-level checks
 
@@ -109,11 +148,11 @@ with the first, it checks that these outputs are 0 or 1:
 It prints every output that is X, Z or not low in reset and fails. The same
 testbench runs first on the RTL with the behavioral RAMs.
 
-The results on the netlist of `make synth` (349,751 cells) are:
+The results on the netlist of `make synth` of this release (369,155 cells) are:
 
 | Target | Result | Time on this machine |
 |---|---|---|
-| `make gl-test` | `prompts_rand` seed 11 passed, 38,676 cycles, 2,531 singles and 1,218 list words checked by the scoreboard | 31 minutes while other builds ran: flattening 3, Verilator 7, the C++ compile at -O1 about 20, the run 28 s |
+| `make gl-test` | `prompts_rand` seed 11 passed, 38,676 cycles, 2,531 singles and 1,218 list words checked by the scoreboard | about 30 minutes while other builds ran, most of it the C++ compile at -O1, the run 25 s |
 | `make gl-reset-x` | passed on the RTL and on the netlist, 31 outputs low in reset and 32 known in the 16 cycles after it | 1 minute |
 
 ## Coverage
@@ -159,20 +198,22 @@ unit instances, never inside a unit.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Singles lost at 48.8 Mcps, 2.0 M singles, bursts to 4 Mcps a module | 153 lost at the link buffers (DROPPED 0, SORTER_OVERFLOWS 0) | 0 | `make test TEST=stress48 SEED=1` |
-| Histogram increments sustained in the same run | 9.41 M/s of 9.41 M/s offered | 8 M/s | `make test TEST=stress48 SEED=1` |
-| Cycles in which the LOR and histogram path holds an event word of the coincidence unit, same run | 9,132 | 0 | `make test TEST=stress48 SEED=1` |
-| Delayed count, uncorrelated 2.0 M singles, and decisions at a 64 Mcps burst | not reached, the run stops on its cycle budget (see known issues) | within 5 %, 64 M/s | `make test TEST=stress48 SEED=1` |
-| Histogrammer capacity, random words, 40-cycle reads, 30 % backpressure | 12.04 M increments/s | 8 M/s | `make test TEST=throughput BENCH=hist` |
-| One word incremented back to back, same memory | 22.9 M increments/s | 8 M/s | `make test TEST=hot_word BENCH=hist` |
-| Standard-cell area of the flat netlist, SRAM macros excluded | 3.65 mm2, of which 1.32 mm2 buffers | 2.0 mm2 | `make synth` |
-| Sum of the units, each mapped flat on its own | 2.68 mm2 | 1.93 mm2 | `make synth` |
-| SRAM macros | 1.05 mm2 in 6 macros | | `make synth` |
-| Worst setup slack, slow corner, before placement | -31.9 ns | 0 | `make synth` |
-| Lines of `rtl/` hit by the test list | 838 of 839 (99.9 %) | 90 % | `make coverage` |
-| Branches of `rtl/` hit by the test list | 503 of 504 (99.8 %) | 90 % | `make coverage` |
-| Cover bins hit | 36 of 36 | all | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` killed | 29 of 30, and one waived as proved equivalent by eqy | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Singles lost at 48.8 Mcps, 2.0 M singles, bursts to 4 Mcps a module | none lost at the link buffers, DROPPED 0, one forced sorter release (SORTER_OVERFLOWS 1) | 0 | `make ci` (`stress48`, seed 1) |
+| Histogram increments sustained in the same run | 9.42 M/s of 9.42 M/s offered | 8 M/s | `make ci` (`stress48`, seed 1) |
+| Cycles in which the LOR and histogram path holds an event word of the coincidence unit, same run | 4,496 | 0 | `make ci` (`stress48`, seed 1) |
+| Delayed count, uncorrelated 2.0 M singles at 48.4 Mcps | 135,526 against 135,351 expected, 0.13 % off | within 5 % | `make ci` (`stress48`, seed 1) |
+| Prompt and delayed decisions at a 64 Mcps burst | 60.3 M/s each for 63.7 Mcps offered, 99 singles lost at the link buffers | the offered rate | `make ci` (`stress48`, seed 1) |
+| Coincidence unit alone under TAKE_ALL_GOODS | 1.0000 singles a cycle at MIN_MOD_SEP 6, 0.9992 at MIN_MOD_SEP 1 | 1 | `make ci` (`rate_take_all_fan` and `rate_take_all` of the coincidence bench) |
+| Histogrammer capacity, random words, 40-cycle reads, 30 % backpressure | 12.34 M increments/s | 8 M/s | `make ci` (`throughput` of the histogram bench) |
+| One word incremented back to back, same memory | 22.87 M increments/s | 8 M/s | `make ci` (`hot_word` of the histogram bench) |
+| Standard-cell area of the flat netlist, SRAM macros excluded | 3.86 mm2 in 369,155 cells, of which 1.44 mm2 buffers | 2.0 mm2 | `make synth` |
+| Sum of the units, each mapped flat on its own | 2.80 mm2 | 1.93 mm2 | `make synth` |
+| SRAM macros | 1.07 mm2 in 8 macros | | `make synth` |
+| Worst setup slack, slow corner, before placement | -2.13 ns (histogrammer), -1.22 ns (coincidence), -0.56 ns (ingress), every other unit 0 or above | 0 | `make synth` |
+| Lines of `rtl/` hit by the test list | 879 of 880 (99.9 %) | 90 % | `make ci` (coverage report) |
+| Branches of `rtl/` hit by the test list | 519 of 520 (99.8 %) | 90 % | `make ci` (coverage report) |
+| Cover bins hit | 36 of 36 | all | `make ci` (coverage report) |
+| Mutants of `dv/mutants/mutants.tsv` killed | 29 of 30, and one waived as proved equivalent by eqy | every row killed or proved equivalent, at most two waived | `make ci` (mutants) |
 
 Per unit, `make synth` gives the areas below, each unit mapped flat on its own
 with the same ABC area script. A lane is the largest item, and its sorter with
@@ -180,15 +221,15 @@ its latch register file takes about 26,600 um2 of it.
 
 | Unit | Area | Limit |
 |---|---|---|
-| ingress, 24 lanes | 1.148 mm2 (47,815 um2 a lane) | 0.72 mm2 (30,000 um2 a lane) |
+| ingress, 24 lanes | 1.211 mm2 (50,461 um2 a lane) | 0.72 mm2 (30,000 um2 a lane) |
 | merge | 0.271 mm2 | 0.24 mm2 |
 | calibration | 0.099 mm2 | 0.11 mm2 |
-| coincidence | 0.577 mm2 | 0.29 mm2 |
-| LOR binning | 0.188 mm2 | 0.18 mm2 |
+| coincidence | 0.638 mm2 | 0.29 mm2 |
+| LOR binning | 0.189 mm2 | 0.18 mm2 |
 | histogrammer | 0.164 mm2 | 0.18 mm2 |
-| list writer | 0.052 mm2 | 0.05 mm2 |
+| list writer | 0.053 mm2 | 0.05 mm2 |
 | AXI arbiter | 0.040 mm2 | 0.04 mm2 |
-| registers | 0.110 mm2 | 0.10 mm2 |
+| registers | 0.111 mm2 | 0.10 mm2 |
 | top glue | 0.025 mm2 | 0.02 mm2 |
 
 `make formal` proves ordering and exactly-once delivery on a 4-input merge by
@@ -199,13 +240,18 @@ and `dv/checkers/bcp_hist_checker.sv`, which run in every Verilator test.
 
 ## Known issues
 
+`stress48` and the coincidence bench's `rate_take_all` are in
+`dv/tests/known_issues.list`. They run in CI, and their failure is reported
+without failing it.
+
 | Issue | Detail |
 |---|---|
-| Singles lost at 48 Mcps | `stress48` loses 153 singles at the link buffers of its correlated run (target a, which passed before the area rework). With the earlier histogrammer, or with the earlier coincidence unit, the same run loses none, so the two reworked units together back the stream up further in bursts than either alone. |
-| `stress48` stops on its cycle budget | After the uncorrelated run has sent its singles, the test waits for its link models to fall idle and ends on its cycle budget of 6 M cycles, so targets (c) and (d) are not measured. The stream bound keeps following the run clock within about 14 cycles to the end, so the block is still running. The cause is not found yet. With the earlier histogrammer or the earlier coincidence unit the run completes, with the delayed count within 0.4 %. `stress48` is in `dv/tests/known_issues.list`. |
-| Decision rate at 64 Mcps | The coincidence unit takes 0.964 singles a cycle under TAKE_ALL_GOODS in its own bench, because it makes one delayed decision a cycle and each cycle in which the delayed window cannot start adds backlog. A 64 Mcps burst backs up into the link buffers. In a tree with this unit and the earlier histogrammer, `stress48` measured 52.6 M decisions a second for 62.7 Mcps offered. |
-| Coincidence unit held by the histogram path | In the correlated run of `stress48` the LOR and histogram path holds an event word of the coincidence unit for 9,132 cycles (target 0), although the increment rate is met. |
-| Area above target | After the second round (latch register files for the sorters, the recent-singles buffer, the plane table, the edge ladder, the histogram FIFO and write table, the rank-ordered sorter, 27-bit merge times, one recent-singles buffer, run-state copies and payload flops without reset), `make synth` gives 3.65 mm2 for the flat netlist against 2.0 mm2, down from 5.63 mm2 with the same script before the round. 1.32 mm2 of it are buffers that ABC's area script inserts for the wire-load model that the flat design's size selects (500k, about 141 um a net), which mapping each unit on its own does not. The units sum to 2.68 mm2, and ingress, merge, coincidence, LOR, list, registers and glue are over their limits. |
-| Timing not met | `make synth` reports -31.9 ns at the slow corner before placement with the area script, which does not size cells for timing. The worst paths are in the coincidence unit's delay-buffer prefetch, from its count through the delayed decision into the prefetch data (72 stages, fanout 1,056), and in the histogrammer (-4.5 ns, write tail to the saturation count), the APB range check (-3.4 ns) and a lane's TREADY (-1.8 ns). No placement was run. |
-| Not run | No result of `make pnr` is given here. |
-| CI time | `bash .ci/run` from a clean clone took 47 minutes on this machine while other jobs ran beside it: lint, elab and formal under a minute together, the builds and the test list on the coverage build 33 minutes (`stress48` alone about 16 minutes, until its cycle budget), and the mutants 13 minutes with a cold compiler cache. It ended with 139 passed, 0 failed. The aim is 30 minutes. |
+| Forced sorter release at 48 Mcps | In the correlated run of `stress48` on seed 1, no single is lost at the link buffers or dropped, but one lane's sorter is forced to release its earliest entry once (SORTER_OVERFLOWS 1), which target (a) counts as a miss. Runs on seeds 101 to 104 with the coincidence unit and histogrammer before their last rework gave 1 or 2 such releases each, and seed 101 lost 4 singles at the link buffers. |
+| Coincidence unit held by the histogram path | In the same run the LOR and histogram path holds an event word of the coincidence unit for 4,496 cycles (target 0), although the increment rate is met. Almost every increment of that run goes to a word of its own, so every one costs a DRAM read, and in the held cycles all 8 slots are waiting for read data, about 45 cycles each. No stall at all would need more reads in flight than the 8 slots allow. |
+| Decision rate at 64 Mcps | At the 64 Mcps burst of `stress48` the block makes 60.3 M prompt and 60.3 M delayed decisions a second for 63.7 Mcps offered, and 99 singles are lost at the link buffers. The coincidence unit alone takes one single a cycle at the scanner's MIN_MOD_SEP of 6, and 0.9992 at MIN_MOD_SEP 1 (`rate_take_all`), where bursts of pairs meet the output's limit of one word a cycle. |
+| Area above target | After two rounds of area work `make synth` gives 3.86 mm2 of standard cells for the flat netlist against 2.0 mm2, of which 1.44 mm2 are buffers that ABC's area script inserts for the wire-load model that the flat design's size selects (500k, about 141 um a net). The best figure, 3.65 mm2, came before the coincidence unit's delay buffer was split into two banks with a six-entry prefetch ring to close its timing, which raised that unit from 0.58 to 0.64 mm2. The work covered latch register files for the sorters, the recent-singles buffer, the plane table, the edge ladder and the histogram FIFO and write table, the rank-ordered sorter, 27-bit merge times, one recent-singles buffer, run-state copies and payload flops without reset. The units sum to 2.80 mm2, and ingress, merge, coincidence, LOR, list, registers and glue are over their limits. |
+| Timing not met before placement | `make synth` reports negative setup slack at the slow corner before placement in three units. In the histogrammer (-2.13 ns) the write-table tail drives the forward search and the slot update (47 stages, fanout 86). In the coincidence unit (-1.22 ns) the delay buffer's head slot feeds the delayed side's window decision and its result mask. Between two neighbouring lanes (-0.56 ns) a lane's rank-0 entry passes their merge leaf's ready into the other lane's rank update. The area script does not size cells for timing, and only the calibration unit has been placed. |
+| Layout incomplete | `make pnr` was run only for the calibration unit, and that run had not reached its final report after more than two hours. After global route its worst setup slack at the slow corner was -0.101 ns, on the `m_valid` output. The SDC charges a unit's own clock insertion delay (about 1 ns at the slow corner) against its output budget without crediting the receiving unit, and the 5 % minimum output delay with the 0.2 ns hold margin makes the flow add hold buffers on registered outputs (287 in this unit). The other seven units have not been laid out. |
+| Gate input can delay DONE | A gate edge counts as pending from the cycle in which it is seen, so each edge during the drain extends it by about 16 cycles until its word has reached the list. A gate input that toggles faster than about every 16 cycles (250 ns) through the whole drain would keep the block from reaching DONE. An edge that arrives in the last cycles of the drain is dropped without being counted, as the specification allows. |
+| `make test` time-out of `stress48` | `stress48` needs 13 to 15 minutes on this machine and `make test` stops a test after 900 s, so on a loaded machine it can end on that time-out. The coverage build that CI uses has 1,500 s. `make run-one BENCH=top TEST=stress48 SEED=1` runs it without a limit. `BENCH=` picks a bench in `make test` only together with `TEST=`. |
+| CI time | `bash .ci/run` from a clean clone took 49 minutes on this machine while a gate-level build ran beside it: lint, elab and formal about a minute together, the builds and the test list on the coverage build 35.5 minutes (`stress48` alone about 17 minutes), and the mutants 12 minutes. It ended with 142 passed, 0 failed. The aim is 30 minutes. |
