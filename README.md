@@ -98,13 +98,13 @@ A unit passes when every net is routed, the router reports no DRC violation and
 neither the setup slack at the slow corner nor the hold slack at the fast corner
 is negative.
 
-Only the calibration unit has been run so far, with the RTL of this release for
-that unit, and its run did not reach the final report. After global route its
+Only the calibration unit has been run (`make pnr UNIT=calib`), with the RTL
+of this release for that unit, and its run did not reach the final report. After global route its
 worst setup slack at the slow corner was -0.101 ns (the `m_valid` output, from
 the re-sort's rank flops through the release subtraction) and its worst hold
 slack at the fast corner +0.201 ns, with 9,025 cells and 124,194 um2 of
 standard cells. The last iteration of detailed route ended with no violation.
-The placement and routing of this 7,000-cell unit took more than two hours,
+The placement and routing of this unit of about 9,000 cells took more than two hours,
 most of it in timing repair, so the eight units do not fit in one run of a few
 hours on this machine.
 
