@@ -26,9 +26,9 @@ EXCLUSIONS = os.path.join("dv", "coverage", "exclusions.tsv")
 BUILD = "build"
 COVERAGE_BUILD = os.path.join("build", "coverage")
 COVERAGE_FLAGS = "--coverage-line --coverage-user"
-TEST_TIMEOUT = 900
-# a coverage build runs slower, and stress48 is close to the plain limit
-COVERAGE_TIMEOUT = 1500
+# stress48 needs up to 17 minutes on the coverage build and about 15 on the
+# plain one, so both get the same limit with room for a loaded machine
+TEST_TIMEOUT = 1500
 
 
 def read_rows(path):
@@ -74,7 +74,7 @@ class Bench:
         self.build = COVERAGE_BUILD if coverage else BUILD
         self.logs = os.path.join(ROOT, self.build, "logs")
         self.data = os.path.join(ROOT, self.build, "data")
-        self.timeout = COVERAGE_TIMEOUT if coverage else TEST_TIMEOUT
+        self.timeout = TEST_TIMEOUT
 
     def variables(self):
         settings = [f"BUILD_DIR={self.build}"]
@@ -224,10 +224,12 @@ def main():
 
     known = {tuple(row[:3]) for row in read_rows(KNOWN_ISSUES)}
     rows = read_rows(TEST_LIST)
+    if args.bench:
+        rows = [row for row in rows if row[0] == args.bench]
+        if not rows:
+            sys.exit(f"run_tests: no test of bench {args.bench} in dv/tests/tests.list")
     if args.test:
         rows = [row for row in rows if row[1] == args.test]
-        if args.bench:
-            rows = [row for row in rows if row[0] == args.bench]
         if not rows:
             sys.exit(f"run_tests: {args.test} is not in dv/tests/tests.list")
         if args.seed:

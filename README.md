@@ -55,8 +55,9 @@ the OpenROAD flow scripts for `make synth`.
 | `make lint` | Verilator `-Wall` and slang on the simulation and the synthesis build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys: ordering and exactly-once delivery on a 4-input merge, exactly-once increments and forwarding on a 2-slot tracker |
-| `make test` | every test of `dv/tests/tests.list` on its fixed seed, with the TARGET lines of each |
+| `make test` | every test of `dv/tests/tests.list` on its fixed seed, with the TARGET lines of each, and a limit of 1,500 s a test |
 | `make test TEST=prompts_rand SEED=11` | one test on one seed, with its full output (`BENCH=` picks the bench where a name repeats) |
+| `make test BENCH=coinc` | the tests of one bench on their fixed seeds |
 | `make coverage` | the test list on a coverage build of every bench, with the line, branch and cover bin report of `rtl/` |
 | `make mutants UNITS="..."` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make synth` | synthesis for IHP SG13G2 with the ABC area script, then `syn/report.sh`: standard-cell area of the flat netlist and of each unit against its limit, the ten worst paths before placement, and a failure on any latch or flop input left untimed |
@@ -253,5 +254,4 @@ without failing it.
 | Timing not met before placement | `make synth` reports negative setup slack at the slow corner before placement in three units. In the histogrammer (-2.13 ns) the write-table tail drives the forward search and the slot update (47 stages, fanout 86). In the coincidence unit (-1.22 ns) the delay buffer's head slot feeds the delayed side's window decision and its result mask. Between two neighbouring lanes (-0.56 ns) a lane's rank-0 entry passes their merge leaf's ready into the other lane's rank update. The area script does not size cells for timing, and only the calibration unit has been placed. |
 | Layout incomplete | `make pnr` was run only for the calibration unit, and that run had not reached its final report after more than two hours. After global route its worst setup slack at the slow corner was -0.101 ns, on the `m_valid` output. The SDC charges a unit's own clock insertion delay (about 1 ns at the slow corner) against its output budget without crediting the receiving unit, and the 5 % minimum output delay with the 0.2 ns hold margin makes the flow add hold buffers on registered outputs (287 in this unit). The other seven units have not been laid out. |
 | Gate input can delay DONE | A gate edge counts as pending from the cycle in which it is seen, so each edge during the drain extends it by about 16 cycles until its word has reached the list. A gate input that toggles faster than about every 16 cycles (250 ns) through the whole drain would keep the block from reaching DONE. An edge that arrives in the last cycles of the drain is dropped without being counted, as the specification allows. |
-| `make test` time-out of `stress48` | `stress48` needs 13 to 15 minutes on this machine and `make test` stops a test after 900 s, so on a loaded machine it can end on that time-out. The coverage build that CI uses has 1,500 s. `make run-one BENCH=top TEST=stress48 SEED=1` runs it without a limit. `BENCH=` picks a bench in `make test` only together with `TEST=`. |
 | CI time | `bash .ci/run` from a clean clone took 49 minutes on this machine while a gate-level build ran beside it: lint, elab and formal about a minute together, the builds and the test list on the coverage build 35.5 minutes (`stress48` alone about 17 minutes), and the mutants 12 minutes. It ended with 142 passed, 0 failed. The aim is 30 minutes. |
