@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design by reviewers who had not written
 it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second reading of the plan added DR-16 to DR-20,
-and the area and timing closure added DR-21 to DR-26.
+and the area and timing closure added DR-21 to DR-26. DR-27 is a fault of
+the previous release.
 Each row gives the failing case, its severity, the fix taken into the
 specification and the test or run that covers it. Tests named without a bench
 are top-level tests of ``dv/tests/tests.list``.
@@ -229,3 +230,11 @@ are top-level tests of ``dv/tests/tests.list``.
      - high
      - The merge compares 27-bit times.
      - ``make formal`` (merge ordering), ``run_clock_spread``
+   * - DR-27
+     - A gate edge seen about four cycles before the end of the drain left
+       its word in the list FIFO after DONE, and the word was written into the
+       ring of the next run.
+     - high
+     - A gate edge counts as pending from the cycle in which it is seen, and
+       the list FIFO is emptied in IDLE.
+     - ``gate_drain_sweep``
