@@ -85,8 +85,11 @@ are top-level tests of ``dv/tests/tests.list``.
      - Every single opens a prompt and a delayed window, so 48 Mcps needs 1.5
        decisions a cycle and one decision a cycle saturates at 32 Mcps.
      - high
-     - One prompt and one delayed decision per cycle. Only windows with pairs
-       use output cycles.
+     - One prompt and one delayed decision per cycle. In the cycle of a
+       delayed decision the opener behind the head is retired as well when
+       its window is empty, and the delay buffer reads two openers a cycle
+       from two banks into a six-entry prefetch ring to keep both available.
+       Only windows with pairs use output cycles.
      - ``stress48`` (64 Mcps burst), coincidence ``throughput``,
        ``rate_take_all`` and ``rate_take_all_fan``. The burst phase of
        ``stress48`` still falls short of the offered rate; see the known issues
