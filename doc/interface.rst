@@ -21,7 +21,9 @@ configures and starts it over APB3.
 
 This document specifies what is seen at the ports and registers, and the
 boundaries between the units. The shared widths and field positions are in
-``rtl/bcp_defs.vh``. Every number that a testbench needs is given here once.
+``rtl/bcp_defs.vh``, and the register addresses, fields, reset values and write
+ranges are in ``rtl/bcp_regmap.vh``. Every number that a testbench needs is
+given here once.
 
 Clock, reset and time
 ---------------------
@@ -181,7 +183,7 @@ bits ``[8*i +: 8]`` of ``s_axis_tuser`` and bit i of ``s_axis_tvalid`` and
    * - ``m_axi_rid``
      - in
      - 4
-     -
+     - Ignored, every read uses ARID 1
    * - ``m_axi_rdata``
      - in
      - 64
