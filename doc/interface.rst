@@ -1058,8 +1058,10 @@ global crystal. Inside the merge a single record is 52 bits, with the low 27
 time bits in bits 51..25 and the other fields as above, and bounds are 27 bits.
 Every stream between ingress, merge and coincidence carries ``valid``,
 ``single``, ``ready``, ``bound``, ``bound_valid`` and ``closed``. The run state
-is shared as a 2-bit code (0 IDLE, 1 RUNNING, 2 DRAINING), and every unit, and
-every lane, takes its own registered copy of it from the register block. Event
+is shared as a 2-bit code (0 IDLE, 1 RUNNING, 2 DRAINING). Every lane and the
+merge, calibration, coincidence, LOR, histogram and list units each take their
+own registered copy from the register block, and every copy changes at the same
+clock edge as the state itself. Event
 outputs are one-cycle pulses that the register block counts. Handshake outputs
 are gated with ``rst_n`` once, in ``bcp_top``.
 
@@ -1068,8 +1070,8 @@ the time of the lowest lane that raises ``seed_request``, and from the next
 cycle it drives ``run_clock[31:0]`` with ``run_clock_valid`` high to every lane
 and to the merge, and ``seed_valid`` (a one-cycle pulse) and
 ``seed_coarse[39:0]`` to the coincidence unit. ``seed_coarse`` is valid only
-in the cycle of the ``seed_valid`` pulse, and ``run_clock_valid`` is low in
-IDLE.
+in the cycle of the ``seed_valid`` pulse. ``run_clock_valid`` falls in the
+second cycle of IDLE and stays low until the cycle after the next seed cycle.
 
 ``bcp_ingress`` (parameter ``MODULE_ID``): ``clk``, ``rst_n``,
 ``s_axis_tdata[63:0]``, ``s_axis_tuser[7:0]``, ``s_axis_tvalid``,
@@ -1138,7 +1140,8 @@ the histogram write slave ``s_hist_awvalid``, ``s_hist_awready``,
 ``s_hist_arready``, ``s_hist_araddr[31:0]``, ``s_hist_rvalid``,
 ``s_hist_rready``, ``s_hist_rdata[63:0]``, ``s_hist_rresp[1:0]``; the
 ``m_axi_*`` master of ``bcp_top``; the pulses ``bus_error_write`` and
-``bus_error_read``; and ``idle`` (no write awaiting W data).
+``bus_error_read``; and ``idle`` (no AW request held and every granted write
+has passed all its W beats).
 
 ``bcp_regs``: ``clk``, ``rst_n``, the ``s_apb_*`` slave, ``run_state[1:0]``,
 ``lane_run_state[47:0]`` (lane i at bits 2i+1..2i), ``unit_run_state[11:0]``
@@ -1181,7 +1184,8 @@ words only), ``s_ready``, the increment stream ``m_valid``,
 ``idle``. The ToF edges are built in the first cycles of a run, and
 ``s_ready`` stays low until they are.
 
-``bcp_hist``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``delay_mode``, the
+``bcp_hist`` (parameters ``SLOTS``, ``WRITES`` and ``FIFO_DEPTH``, 8, 8 and
+32 by default): ``clk``, ``rst_n``, ``run_state[1:0]``, ``delay_mode``, the
 increment stream ``s_valid``, ``s_address[31:0]``, ``s_lane[1:0]``,
 ``s_negative``, ``s_ready``, the AXI side ``m_axi_arvalid``,
 ``m_axi_arready``, ``m_axi_araddr[31:0]``, ``m_axi_rvalid``,
