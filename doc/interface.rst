@@ -1110,6 +1110,49 @@ requested in cycle N is stored in cycle N+1. A row must not be read, through
 ``rd_data`` or ``rows``, in cycle N+1; from cycle N+2 it holds the new data
 until its next write. The contents are undefined after reset.
 
+``bcp_ram_1p`` (parameters ``DEPTH``, ``WIDTH`` and ``USE_MACRO``): ``clk``,
+``en``, ``we``, ``addr``, ``wdata[WIDTH-1:0]`` and ``rdata[WIDTH-1:0]``. A
+write (``en`` and ``we`` high) in cycle N is stored at the end of cycle N. A
+read (``en`` high, ``we`` low) in cycle N puts its data on ``rdata`` from cycle
+N+2, and ``rdata`` holds it until the data of the next read arrives. The
+contents are undefined after reset. ``USE_MACRO`` selects the SRAM macros of
+the synthesis build. A 6,144 x 32 array is then the 2048x64 and 1024x64 macros
+with two entries a word, an array of at most 256 x 64 is one 256x64 macro, and
+any other size stops elaboration.
+
+``bcp_ram_2p`` (parameters ``DEPTH``, ``WIDTH`` and ``USE_MACRO``): ``clk``,
+``wr_en``, ``wr_addr``, ``wr_data[WIDTH-1:0]``, ``rd_en``, ``rd_addr`` and
+``rd_data[WIDTH-1:0]``. Writes and reads have the timing of ``bcp_ram_1p``. A
+read of the address that is written in the same cycle returns undefined data,
+so callers must avoid it. With ``USE_MACRO`` set, a depth of 64 maps to 2P
+64x32 macros and a depth of 128 to 2P 256x32 macros, one macro for every 32
+bits of width up to 64, and any other size stops elaboration.
+
+``bcp_fifo`` (parameters ``DEPTH``, a power of two, and ``WIDTH``): ``clk``,
+``rst_n``, ``clear``, ``s_valid``, ``s_ready``, ``s_data[WIDTH-1:0]``,
+``m_valid``, ``m_ready``, ``m_data[WIDTH-1:0]`` and ``count``. ``s_ready`` is
+low while the FIFO holds ``DEPTH`` words, even in a cycle in which a word
+leaves. ``m_data`` is the oldest word while ``m_valid`` is high. ``clear``
+empties the FIFO at the next edge, and a word offered in that cycle is lost.
+
+``bcp_skid`` (parameter ``WIDTH``): ``clk``, ``rst_n``, ``s_valid``,
+``s_ready``, ``s_data[WIDTH-1:0]``, ``m_valid``, ``m_ready`` and
+``m_data[WIDTH-1:0]``. It is a register slice with one spare entry.
+``s_ready``, ``m_valid`` and ``m_data`` come from flops. A word taken in
+cycle N is offered from cycle N+1 at the earliest, and one word a cycle passes
+while ``m_ready`` stays high.
+
+``bcp_sync2`` (parameter ``WIDTH``): ``clk``, ``rst_n``, ``async_in`` and
+``sync_out``, two flops in series that reset to zero. A change of
+``async_in`` reaches ``sync_out`` at the second or third clock edge after it.
+
+``bcp_clock_gate``: ``clk``, ``enable``, ``test_enable`` and ``gated_clk``.
+``gated_clk`` follows ``clk`` in every cycle whose rising edge sees ``enable``
+or ``test_enable`` high and stays low in every other cycle. The enable is held
+in a latch that is transparent while ``clk`` is low. The synthesis build
+(``BCP_USE_MACROS`` defined) instantiates ``sg13g2_lgcp_1``, and simulation
+uses a model with the same behaviour.
+
 ``bcp_coinc``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``coinc_win[10:0]``,
 ``delay_ofs[7:0]``, ``policy[1:0]``, ``min_mod_sep[3:0]``, the ``s_*`` stream,
 ``seed_valid``, ``seed_coarse[39:0]``, ``gate_in[3:0]``, ``m_valid``,
