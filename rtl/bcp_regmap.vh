@@ -114,6 +114,8 @@
 `define BCP_NUM_PLANES_MIN 32'd1
 `define BCP_NUM_PLANES_MAX 32'd256
 `define BCP_LIST_SIZE_MIN 32'd256
+
+// alignment, in low address bits that must be zero
 `define BCP_HIST_ALIGN_W 3
 `define BCP_LIST_ALIGN_W 7
 `define BCP_TAIL_ALIGN_W 3
