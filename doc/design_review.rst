@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before design by reviewers who had not written
 it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second reading of the plan added DR-16 to DR-20,
-and the area and timing closure added DR-21 to DR-26. DR-27 is a fault of
-the previous release.
+and the area and timing closure added DR-21 to DR-26. DR-27 is a fault found in
+the RTL after the closure.
 Each row gives the failing case, its severity, the fix taken into the
 specification and the test or run that covers it. Tests named without a bench
 are top-level tests of ``dv/tests/tests.list``.

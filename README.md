@@ -33,7 +33,7 @@ The specification is `doc/interface.rst`, and the design review table is
 | histogrammer | `bcp_hist`, `bcp_hist_lane` | 32-entry increment FIFO, 8 read-modify-write slots with merging, a slot reused in its apply cycle, write table with forwarding to a word whose write awaits B, saturation |
 | list-mode writer | `bcp_list` | 64-entry FIFO, loss markers, bursts into a ring |
 | AXI master | `bcp_axi` | round-robin write arbiter, W in AW order, B by ID, read path |
-| registers | `bcp_regs` and `bcp_regs_*` | APB3 register map, table windows, run control with one registered run-state copy for every lane and unit, counters, interrupt |
+| registers | `bcp_regs` and `bcp_regs_*` | APB3 register map, table windows, run control with a registered run-state copy for every lane and for the merge, calibration, coincidence, LOR, histogram and list units, counters, interrupt |
 | top | `bcp_top` | run seed and run clock, reset gating of the handshakes |
 
 The calibration SRAM (a 2048x64 and a 1024x64 single-port macro), the delay
