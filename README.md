@@ -254,4 +254,5 @@ without failing it.
 | Timing not met before placement | `make synth` reports negative setup slack at the slow corner before placement in three units. In the histogrammer (-2.13 ns) the write-table tail drives the forward search and the slot update (47 stages, fanout 86). In the coincidence unit (-1.22 ns) the delay buffer's head slot feeds the delayed side's window decision and its result mask. Between two neighbouring lanes (-0.56 ns) a lane's rank-0 entry passes their merge leaf's ready into the other lane's rank update. The area script does not size cells for timing, and only the calibration unit has been placed. |
 | Layout incomplete | `make pnr` was run only for the calibration unit, and that run had not reached its final report after more than two hours. After global route its worst setup slack at the slow corner was -0.101 ns, on the `m_valid` output. The SDC charges a unit's own clock insertion delay (about 1 ns at the slow corner) against its output budget without crediting the receiving unit, and the 5 % minimum output delay with the 0.2 ns hold margin makes the flow add hold buffers on registered outputs (287 in this unit). The other seven units have not been laid out. |
 | Gate input can delay DONE | A gate edge counts as pending from the cycle in which it is seen, so each edge during the drain extends it by about 16 cycles until its word has reached the list. A gate input that toggles faster than about every 16 cycles (250 ns) through the whole drain would keep the block from reaching DONE. An edge that arrives in the last cycles of the drain is dropped without being counted, as the specification allows. |
+| LIST_HEAD in IDLE | LIST_HEAD keeps its value from reset or from the last run until the next run starts. Writing LIST_TAIL in IDLE therefore compares it with that stale head, so after reset a write of LIST_TAIL = 0x80 with LIST_IRQ_LEVEL = 8 sets the list-level interrupt with no word written. LIST_SIZE can also be lowered in IDLE below the last run's LIST_HEAD, which then reads beyond the ring until the next run starts. Both follow the specification's text, which does not define LIST_HEAD in IDLE. |
 | CI time | `bash .ci/run` from a clean clone took 49 minutes on this machine while a gate-level build ran beside it: lint, elab and formal about a minute together, the builds and the test list on the coverage build 35.5 minutes (`stress48` alone about 17 minutes), and the mutants 12 minutes. It ended with 142 passed, 0 failed. The aim is 30 minutes. |
