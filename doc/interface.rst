@@ -524,12 +524,16 @@ from T0. It trails the detectors' clock by the link, sorter and merge latency,
 normally less than 64 coarse ticks, and never leads it. A gate word is written
 ahead of the next pair or mark that leaves the unit, so it stands among the
 words decided around its time, and the testbench checks its position no
-closer than that. Per input, gate words keep edge order. Edges are recorded from
-the start of a run until the drain ends, and ignored in IDLE. An edge at
-``gate_in`` in the last 8 cycles of the drain may be recorded or missed, and a
-recorded edge always reaches the list of its own run before DONE is set. An
-edge seen before the stream has a bound is held, one per input, and stamped with
-the first bound. A run in which no link delivers a single or a heartbeat has no
+closer than that. Per input, gate words keep edge order. An edge belongs to a
+run by the rule for link transfers. It is recorded when it comes after the
+edge at which RUN = 1 takes effect, up to and including the edge at which
+RUN = 0 takes effect, and ignored otherwise. An edge at ``gate_in`` in the 6
+cycles before either of those edges may be recorded or missed. The inputs are
+held at their level through the drain, so an edge in the drain is seen as an
+edge at its end, and a toggling input does not delay DONE. A recorded edge
+always reaches the list of its own run before DONE is set. An edge seen before
+the stream has a bound is held, one per input, and stamped with the first
+bound. A run in which no link delivers a single or a heartbeat has no
 seed and writes no gate word. A pulse shorter than two cycles may be missed,
 and an edge that comes while the previous edge of that input is still held is
 merged into it (the held word takes the new level).
@@ -1072,6 +1076,8 @@ and to the merge, and ``seed_valid`` (a one-cycle pulse) and
 ``seed_coarse[39:0]`` to the coincidence unit. ``seed_coarse`` is valid only
 in the cycle of the ``seed_valid`` pulse. ``run_clock_valid`` falls in the
 second cycle of IDLE and stays low until the cycle after the next seed cycle.
+``bcp_top`` also synchronizes ``gate_in`` and holds the levels while
+draining, and the coincidence unit takes the held levels on its ``gate_in``.
 
 ``bcp_ingress`` (parameter ``MODULE_ID``): ``clk``, ``rst_n``,
 ``s_axis_tdata[63:0]``, ``s_axis_tuser[7:0]``, ``s_axis_tvalid``,

@@ -64,6 +64,7 @@ module bcp_top (
   localparam ADDR_W = `BCP_ADDR_W;
   localparam DATA_W = `BCP_DATA_W;
   localparam STATE_W = `BCP_RUN_STATE_W;
+  localparam GATES = 4;
 
   // run control and configuration
   wire    [                 STATE_W-1:0] run_state;
@@ -369,6 +370,27 @@ module bcp_top (
 
   assign seed_coarse = {seed_high_reg, run_clock_reg[TIME_W-1:FINE_W]};
 
+  // gate inputs
+  // The levels are held from the start of the drain, so an edge in the drain
+  // is not recorded and an input that keeps toggling cannot hold off DONE. The
+  // coincidence unit synchronizes them again, which only adds latency.
+  wire [GATES-1:0] gate_level;
+  reg  [GATES-1:0] gate_held_reg;
+
+  bcp_sync2 #(
+      .WIDTH(GATES)
+  ) gate_synchronizer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(gate_in),
+      .sync_out(gate_level)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) gate_held_reg <= {GATES{1'b0}};
+    else if (run_state != `BCP_STATE_DRAINING) gate_held_reg <= gate_level;
+  end
+
   // coincidence
   bcp_coinc coinc (
       .clk              (clk),
@@ -386,7 +408,7 @@ module bcp_top (
       .s_closed         (calib_closed),
       .seed_valid       (seed_valid_reg),
       .seed_coarse      (seed_coarse),
-      .gate_in          (gate_in),
+      .gate_in          (gate_held_reg),
       .m_valid          (token_valid),
       .m_token          (token),
       .m_ready          (token_ready),

@@ -347,8 +347,9 @@ class bcp_test_gates_patterns extends bcp_release_test;
   endtask
 endclass
 
-// Edges just after RUN = 0 takes effect become gate words of the run. An edge
-// in IDLE is kept apart and reported, since the rules leave it open.
+// Edges just after RUN = 0 takes effect give no gate word, since the inputs
+// are held through the drain. An edge in IDLE is kept apart and reported,
+// since the rules leave it open.
 class bcp_test_gate_drain extends bcp_release_test;
   function new(bcp_env env);
     super.new(env, "gate_drain");
@@ -392,14 +393,14 @@ class bcp_test_gate_drain extends bcp_release_test;
     env.wait_done(100_000, 4);
     done_cycle = env.apb.last_cycle;
     sb.finish_drained();
-    sb.gate_edge_limit = stop + 12;
     sb.check_run("edges in the drain");
-    sb.gate_edge_limit = 0;
     drain_words = 0;
     foreach (env.gate.edges[i])
       if (env.gate.edges[i].cycle > stop && env.gate.edges[i].cycle < done_cycle) drain_words++;
     bcp_info(name, $sformatf("%0d edges in a drain of about %0d cycles, %0d gate words in the run",
                              drain_words, done_cycle - stop, sb.gate_words));
+    if (sb.gate_words != 4) bcp_error(name, $sformatf("%0d gate words, 4 expected from the pulses of the run",
+                                                      sb.gate_words));
     if (drain_words != 4) bcp_error(name, $sformatf("%0d of the 4 edges fell in the drain", drain_words));
 
     // an edge in IDLE, then a run in which that input falls again
@@ -425,7 +426,8 @@ endclass
 // One drain per gate edge, the edge swept from 12 cycles before the end of an
 // undisturbed drain to 4 cycles after it. Each run sends two heartbeats on
 // lanes 0 and 1 at times of its own and toggles its own input, so a word that
-// reaches the ring of a later run shows by its input and its time.
+// reaches the ring of this run or a later one shows by its input and its
+// time. None of these edges may give a word, and none may lengthen the drain.
 class bcp_test_gate_drain_sweep extends bcp_release_test;
   localparam longint unsigned BEFORE_END = 12;
   localparam longint unsigned AFTER_END = 4;
@@ -471,7 +473,7 @@ class bcp_test_gate_drain_sweep extends bcp_release_test;
 
   // A run with an edge on `index` at `offset` cycles after RUN = 0 took
   // effect, or none for an offset of 0. The ring is read up to LIST_HEAD
-  // once DONE is set, and the edge's word must be there or nowhere.
+  // once DONE is set.
   task drain_once(int index, longint unsigned offset, output longint unsigned length);
     longint unsigned first_coarse;
     longint unsigned origin;
@@ -553,15 +555,11 @@ class bcp_test_gate_drain_sweep extends bcp_release_test;
                                 list_beats_since(done_cycle)));
     last_done = done_cycle;
 
-    // edges before the last 8 cycles of the drain are kept, edges in IDLE are not
+    // edges in the drain and in IDLE give no word
     if (edge_made) begin
-      if (own > 1) bcp_error(name, $sformatf("run %0d: %0d gate words for one edge", runs, own));
-      if (own == 0 && edge_cycle + 8 < done_cycle)
-        bcp_error(name, $sformatf("run %0d: no gate word for the edge %0d cycles before DONE", runs,
-                                  done_cycle - edge_cycle));
-      if (own != 0 && edge_cycle >= done_cycle)
-        bcp_error(name, $sformatf("run %0d: gate word for the edge %0d cycles after DONE", runs,
-                                  edge_cycle - done_cycle));
+      if (own != 0)
+        bcp_error(name, $sformatf("run %0d: gate word for the edge %0d cycles after RUN = 0", runs,
+                                  edge_cycle - stop));
       outcome = own != 0 ? "recorded" : "missed";
       bcp_info(name, $sformatf("run %0d: edge on input %0d at %0d cycles after RUN = 0, DONE %0d cycles after the edge, drain %0d cycles, %s",
                                runs, index, edge_cycle - stop, longint'(done_cycle - edge_cycle),
@@ -592,10 +590,158 @@ class bcp_test_gate_drain_sweep extends bcp_release_test;
       // end the drain earlier, so a run without an edge moves the ring on.
       while (tail[6:3] >= 14) drain_once(0, 0, length);
       drain_once(int'(runs % 4), offset, length);
+      if (length > undisturbed)
+        bcp_error(name, $sformatf("run %0d: a drain of %0d cycles with an edge at %0d, %0d without", runs - 1,
+                                  length, offset, undisturbed));
     end
 
     // a last run catches a word left over by the last edge
     drain_once(0, 0, length);
+  endtask
+endclass
+
+// Gate inputs that toggle from shortly before RUN = 0 until DONE, every cycle
+// and every 2, 3, 8 and 15 cycles, then all four every cycle. Only edges up to
+// RUN = 0 may give words, the drain must end within DRAIN_LIMIT cycles, and
+// the next run must find no word of the drain in its ring. A drain that never
+// ends runs into the cycle budget.
+class bcp_test_gate_toggle_drain extends bcp_release_test;
+  localparam longint unsigned LEAD = 32;
+  localparam longint unsigned EDGE_MARGIN = 6;
+  localparam longint unsigned DRAIN_LIMIT = 1_000;
+  localparam longint unsigned SPAN = 4_000;
+
+  bit level[4];
+  bit toggling;
+
+  function new(bcp_env env);
+    super.new(env, "gate_toggle_drain");
+    cycle_budget = 60_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 6.0e6;
+    sb.expect_no_overflow = 0;
+  endfunction
+
+  function int unsigned list_beats_since(longint unsigned cycle);
+    int unsigned count;
+    count = 0;
+    foreach (env.dram.beats[i])
+      if (env.dram.beats[i].id == `BCP_ID_LIST && env.dram.beats[i].cycle >= cycle) count++;
+    return count;
+  endfunction
+
+  // Edges are planned a chunk ahead, so they go on for as long as the drain.
+  task toggle(logic [3:0] inputs, int unsigned period);
+    longint unsigned next;
+    next = bcp_cycle() + 1;
+    while (toggling) begin
+      for (; next < bcp_cycle() + 64; next += period)
+        foreach (level[i])
+          if (inputs[i]) begin
+            level[i] = !level[i];
+            env.gate.set_level(next, i, level[i]);
+          end
+      sleep(32);
+    end
+  endtask
+
+  // The words of each toggled input follow its edges from the first, up to
+  // an edge no later than RUN = 0 and no earlier than EDGE_MARGIN before it.
+  // Merged edges leave fewer words when several inputs toggle every cycle.
+  function void check_words(logic [3:0] inputs, longint unsigned start, longint unsigned stop,
+                            bit merging, string label);
+    foreach (level[index]) begin
+      bcp_gate_edge_t edges[$];
+      logic [63:0] words[$];
+      int unsigned sure;
+      int unsigned possible;
+      if (!inputs[index]) continue;
+      sure = 0;
+      possible = 0;
+      foreach (env.gate.edges[i])
+        if (env.gate.edges[i].index == index && env.gate.edges[i].cycle > start) begin
+          edges.push_back(env.gate.edges[i]);
+          if (env.gate.edges[i].cycle + EDGE_MARGIN <= stop) sure++;
+          if (env.gate.edges[i].cycle <= stop) possible++;
+        end
+      foreach (sb.unchecked_gates[i])
+        if (int'(sb.unchecked_gates[i][41:40]) == index) words.push_back(sb.unchecked_gates[i]);
+      if (words.size() > possible || (!merging && words.size() < sure) || words.size() == 0)
+        bcp_error(name, $sformatf("%s: %0d gate words on input %0d, %0d to %0d edges up to RUN = 0",
+                                  label, words.size(), index, sure, possible));
+      foreach (words[k]) begin
+        if (k != 0 && words[k][39:0] < words[k-1][39:0])
+          bcp_error(name, $sformatf("%s: %s goes back in time", label, bcp_word_text(words[k])));
+        if (!merging && k < edges.size() && words[k][42] != edges[k].level)
+          bcp_error(name, $sformatf("%s: %s for the edge to %0d at cycle %0d", label,
+                                    bcp_word_text(words[k]), edges[k].level, edges[k].cycle));
+      end
+      if (words.size() != 0 && words.size() <= edges.size())
+        bcp_info(name, $sformatf("%s: input %0d, %0d words, last edge recorded %0d cycles before RUN = 0",
+                                 label, index, words.size(),
+                                 longint'(stop) - longint'(edges[words.size() - 1].cycle)));
+    end
+  endfunction
+
+  task toggled_drain(logic [3:0] inputs, int unsigned period, int lane);
+    longint unsigned start;
+    longint unsigned stop;
+    longint unsigned done_cycle;
+    longint unsigned length;
+    string label;
+
+    label = $sformatf("inputs %b every %0d cycles", inputs, period);
+    sb.gate_inputs_unchecked = inputs;
+    sb.load_settings();
+    sb.write(BCP_REG_IRQ_EN, 32'h1);
+    sb.write(BCP_REG_IRQ_STATUS, 32'h1);
+    sb.start_run();
+    start = bcp_cycle();
+
+    // a burst keeps a sorter busy when the drain starts
+    env.gen.add_burst(lane, start + 500, start + SPAN, 8.0e6);
+    start_traffic(SPAN);
+    sleep_until(start + SPAN - 300 - LEAD);
+    toggling = 1;
+    fork
+      toggle(inputs, period);
+    join_none
+    sleep(LEAD);
+    env.stop_run();
+    stop = env.apb.last_cycle;
+
+    // DONE is set two cycles before irq is seen high
+    do @(env.sys.cb); while (env.sys.cb.irq !== 1'b1);
+    done_cycle = bcp_cycle() - 2;
+    length = done_cycle - stop;
+    sleep(16);
+    toggling = 0;
+    while (!env.gate.idle()) sleep(16);
+    env.wait_links_idle(20_000);
+    sleep(16);
+
+    if (length > DRAIN_LIMIT)
+      bcp_error(name, $sformatf("%s: DONE %0d cycles after RUN = 0, limit %0d", label, length, DRAIN_LIMIT));
+    if (list_beats_since(done_cycle) != 0)
+      bcp_error(name, $sformatf("%s: %0d list beats written after DONE", label, list_beats_since(done_cycle)));
+    sb.finish_drained();
+    sb.check_run(label);
+    sb.gate_inputs_unchecked = '0;
+    check_words(inputs, start, stop, $countones(inputs) > 1 && period < 4, label);
+    bcp_info(name, $sformatf("%s: drain of %0d cycles", label, length));
+  endtask
+
+  task body();
+    int unsigned periods[5] = '{1, 2, 3, 8, 15};
+    foreach (periods[i]) toggled_drain(4'(1 << (i % 4)), periods[i], 3 + 5 * i);
+    toggled_drain(4'hF, 1, 20);
+
+    // a run without edges finds no word of the drains before it
+    scored_random_run(3_000, "after the drains");
+    if (sb.gate_words != 0) bcp_error(name, $sformatf("%0d gate words in a run without edges", sb.gate_words));
   endtask
 endclass
 
@@ -1945,6 +2091,10 @@ function automatic bcp_base_test bcp_create_release_test(string name, bcp_env en
     end
     "gate_drain_sweep": begin
       bcp_test_gate_drain_sweep test = new(env);
+      return test;
+    end
+    "gate_toggle_drain": begin
+      bcp_test_gate_toggle_drain test = new(env);
       return test;
     end
     "irq_sources": begin
