@@ -253,6 +253,6 @@ without failing it.
 | Area above target | After two rounds of area work `make synth` gives 3.86 mm2 of standard cells for the flat netlist against 2.0 mm2, of which 1.44 mm2 are buffers that ABC's area script inserts for the wire-load model that the flat design's size selects (500k, about 141 um a net). The best figure, 3.65 mm2, came before the coincidence unit's delay buffer was split into two banks with a six-entry prefetch ring to close its timing, which raised that unit from 0.58 to 0.64 mm2. The work covered latch register files for the sorters, the recent-singles buffer, the plane table, the edge ladder and the histogram FIFO and write table, the rank-ordered sorter, 27-bit merge times, one recent-singles buffer, run-state copies and payload flops without reset. The units sum to 2.80 mm2, and ingress, merge, coincidence, LOR, list, registers and glue are over their limits. |
 | Timing not met before placement | `make synth` reports negative setup slack at the slow corner before placement in three units. In the histogrammer (-2.13 ns) the write-table tail drives the forward search and the slot update (47 stages, fanout 86). In the coincidence unit (-1.22 ns) the delay buffer's head slot feeds the delayed side's window decision and its result mask. Between two neighbouring lanes (-0.56 ns) a lane's rank-0 entry passes their merge leaf's ready into the other lane's rank update. The area script does not size cells for timing, and only the calibration unit has been placed. |
 | Layout incomplete | `make pnr` was run only for the calibration unit, and that run had not reached its final report after more than two hours. After global route its worst setup slack at the slow corner was -0.101 ns, on the `m_valid` output. The SDC charges a unit's own clock insertion delay (about 1 ns at the slow corner) against its output budget without crediting the receiving unit, and the 5 % minimum output delay with the 0.2 ns hold margin makes the flow add hold buffers on registered outputs (287 in this unit). The other seven units have not been laid out. |
-| Gate input can delay DONE | A gate edge counts as pending from the cycle in which it is seen, so each edge during the drain extends it by about 16 cycles until its word has reached the list. A gate input that toggles faster than about every 16 cycles (250 ns) through the whole drain would keep the block from reaching DONE. An edge that arrives in the last cycles of the drain is dropped without being counted, as the specification allows. |
+| Gate input in the drain | The gate inputs are held at their level through the drain, so an edge in the drain gives no gate word and does not delay DONE (`gate_toggle_drain`). An input that changed level in the drain shows that change once the drain has ended. If RUN = 1 takes effect within about 3 cycles of DONE, the change can become a gate word at the start of the new run, as the specification allows for edges near the start of a run. The gate unit serves the lowest input first, so an input that toggles every cycle (pulses shorter than the two cycles the specification requires) takes every gate word and the edges of the other inputs merge. The top-level scoreboard expects only edges at least 8 cycles before RUN = 0 takes effect, while the RTL records edges up to 3 cycles before it, so an edge 4 to 8 cycles before RUN = 0 would be reported as an error; no test puts one there. |
 | LIST_HEAD in IDLE | LIST_HEAD keeps its value from reset or from the last run until the next run starts. Writing LIST_TAIL in IDLE therefore compares it with that stale head, so after reset a write of LIST_TAIL = 0x80 with LIST_IRQ_LEVEL = 8 sets the list-level interrupt with no word written. LIST_SIZE can also be lowered in IDLE below the last run's LIST_HEAD, which then reads beyond the ring until the next run starts. Both follow the specification's text, which does not define LIST_HEAD in IDLE. |
 | CI time | `bash .ci/run` from a clean clone took 49 minutes on this machine while a gate-level build ran beside it: lint, elab and formal about a minute together, the builds and the test list on the coverage build 35.5 minutes (`stress48` alone about 17 minutes), and the mutants 12 minutes. It ended with 142 passed, 0 failed. The aim is 30 minutes. |
