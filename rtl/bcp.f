@@ -10,6 +10,7 @@ rtl/bcp_ingress.v
 rtl/bcp_merge_node.v
 rtl/bcp_merge.v
 rtl/bcp_calib.v
+rtl/bcp_coinc_richest.v
 rtl/bcp_coinc_window.v
 rtl/bcp_coinc_result.v
 rtl/bcp_coinc_delay.v

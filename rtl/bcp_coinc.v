@@ -408,6 +408,8 @@ module bcp_coinc (
   wire                       delayed_multiple_window;
   wire                       delayed_truncated_window;
   wire                       delayed_result_free;
+  wire                       richest_due;
+  wire [       EXAMINED-1:0] richest_mask;
 
   assign delayed_entry = {
     single_time, single_gxtal[GXTAL_W-1-:MOD_W], single_energy, repeat_reg, far_reg
@@ -444,19 +446,23 @@ module bcp_coinc (
       .retire_next   (delay_retire),
       .emit_mask     (delayed_emit),
       .multiple      (delayed_multiple_window),
-      .truncated     (delayed_truncated_window)
+      .truncated     (delayed_truncated_window),
+      .richest_due   (richest_due),
+      .richest_mask  (richest_mask)
   );
 
   assign delay_pop = {1'b0, delayed_decide} + {1'b0, delay_retire};
 
   // result queues: opener, base of the examined singles, pairs to emit
   wire                     prompt_result_valid;
+  wire                     prompt_result_ready;
   wire [RSB_POINTER_W-1:0] prompt_result_base;
   wire [     OFFSET_W-1:0] prompt_pick;
   wire [       TIME_W-1:0] prompt_result_key;
   wire [      GXTAL_W-1:0] prompt_result_gxtal;
   wire [     ENERGY_W-1:0] prompt_result_energy;
   wire                     delayed_result_valid;
+  wire                     delayed_result_ready;
   wire [RSB_POINTER_W-1:0] delayed_result_base;
   wire [     OFFSET_W-1:0] delayed_pick;
   wire [       TIME_W-1:0] delayed_result_key;
@@ -478,9 +484,12 @@ module bcp_coinc (
       .push_key   (prompt_time),
       .push_gxtal (prompt_gxtal),
       .push_energy(prompt_energy),
+      .fix        (1'b0),
+      .fix_mask   ({EXAMINED{1'b0}}),
       .take       (prompt_take),
       .free       (prompt_result_free),
       .head_valid (prompt_result_valid),
+      .head_ready (prompt_result_ready),
       .head_base  (prompt_result_base),
       .head_pick  (prompt_pick),
       .head_key   (prompt_result_key),
@@ -501,9 +510,12 @@ module bcp_coinc (
       .push_key   (delay_head_key),
       .push_gxtal (delay_head_gxtal),
       .push_energy(delay_head_energy),
+      .fix        (richest_due),
+      .fix_mask   (richest_mask),
       .take       (delayed_take),
       .free       (delayed_result_free),
       .head_valid (delayed_result_valid),
+      .head_ready (delayed_result_ready),
       .head_base  (delayed_result_base),
       .head_pick  (delayed_pick),
       .head_key   (delayed_result_key),
@@ -588,6 +600,7 @@ module bcp_coinc (
       .delay_empty            (delay_empty),
       .search_key             (search_key),
       .prompt_result_valid    (prompt_result_valid),
+      .prompt_result_ready    (prompt_result_ready),
       .prompt_result_key      (prompt_result_key),
       .prompt_result_gxtal    (prompt_result_gxtal),
       .prompt_result_energy   (prompt_result_energy),
@@ -595,6 +608,7 @@ module bcp_coinc (
       .prompt_follower_energy (prompt_follower_energy),
       .prompt_follower_time   (prompt_follower_time),
       .delayed_result_valid   (delayed_result_valid),
+      .delayed_result_ready   (delayed_result_ready),
       .delayed_result_key     (delayed_result_key),
       .delayed_result_gxtal   (delayed_result_gxtal),
       .delayed_result_energy  (delayed_result_energy),

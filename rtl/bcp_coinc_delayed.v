@@ -31,7 +31,9 @@ module bcp_coinc_delayed #(
     output                         retire_next,
     output reg [              7:0] emit_mask,
     output reg                     multiple,
-    output reg                     truncated
+    output reg                     truncated,
+    output                         richest_due,
+    output     [              7:0] richest_mask
 );
 
   localparam TIME_W = `BCP_TIME_W;
@@ -219,12 +221,11 @@ module bcp_coinc_delayed #(
 
     // one window per start
     for (start_slot = 0; start_slot < STARTS; start_slot = start_slot + 1) begin : g_start
-      wire [             SPAN-1:0] far_seen;
-      wire [           EXAMINED:0] present;
-      wire [           EXAMINED:0] in_range;
-      wire [         EXAMINED-1:0] start_good;
-      wire [         EXAMINED-1:0] start_repeat;
-      wire [EXAMINED*ENERGY_W-1:0] start_energy;
+      wire [    SPAN-1:0] far_seen;
+      wire [  EXAMINED:0] present;
+      wire [  EXAMINED:0] in_range;
+      wire [EXAMINED-1:0] start_good;
+      wire [EXAMINED-1:0] start_repeat;
 
       for (slot = 0; slot < SPAN; slot = slot + 1) begin : g_far
         if (slot <= start_slot) begin : g_before
@@ -241,18 +242,19 @@ module bcp_coinc_delayed #(
         if (slot < EXAMINED) begin : g_follower
           assign start_good[slot] = good[ENTRY];
           assign start_repeat[slot] = view[ENTRY][REPEAT_BIT];
-          assign start_energy[slot*ENERGY_W+:ENERGY_W] = view[ENTRY][ENERGY_LSB+:ENERGY_W];
         end
       end
 
-      bcp_coinc_window decision (
+      bcp_coinc_window #(
+          .RICHEST(0)
+      ) decision (
           .policy           (policy),
           .bound_passed     (1'b0),
           .examined_present (present),
           .examined_in_range(in_range),
           .examined_good    (start_good),
           .examined_repeat  (start_repeat),
-          .examined_energy  (start_energy),
+          .examined_energy  ({EXAMINED * ENERGY_W{1'b0}}),
           .complete         (start_complete[start_slot]),
           .emit_mask        (start_emit[start_slot*8+:8]),
           .multiple         (start_multiple[start_slot]),
@@ -303,5 +305,36 @@ module bcp_coinc_delayed #(
     if (!rst_n || clear) pointer <= {POINTER_W{1'b0}};
     else pointer <= search_pointer;
   end
+
+  // A MAX_ENERGY multiple is pushed with all its good followers, and the
+  // tournament runs in the next cycle on the first eight rows of the view,
+  // which by then are the decided window's singles. This keeps the energy
+  // comparisons out of the path from the delay buffer head to the results.
+  reg  [         EXAMINED-1:0] candidates_reg;
+  reg                          richest_due_reg;
+  wire [EXAMINED*ENERGY_W-1:0] follower_energy;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) richest_due_reg <= 1'b0;
+    else richest_due_reg <= decide && emitting && multiple && (policy == `BCP_POLICY_MAX_ENERGY);
+  end
+
+  always @(posedge clk) begin
+    candidates_reg <= emit_mask;
+  end
+
+  generate
+    for (slot = 0; slot < EXAMINED; slot = slot + 1) begin : g_follower_energy
+      assign follower_energy[slot*ENERGY_W+:ENERGY_W] = view[slot][ENERGY_LSB+:ENERGY_W];
+    end
+  endgenerate
+
+  bcp_coinc_richest tournament (
+      .candidates(candidates_reg),
+      .energies  (follower_energy),
+      .richest   (richest_mask)
+  );
+
+  assign richest_due = richest_due_reg;
 
 endmodule

@@ -19,6 +19,7 @@ module bcp_coinc_output (
     input                      delay_empty,
     input  [  `BCP_TIME_W-1:0] search_key,
     input                      prompt_result_valid,
+    input                      prompt_result_ready,
     input  [  `BCP_TIME_W-1:0] prompt_result_key,
     input  [ `BCP_GXTAL_W-1:0] prompt_result_gxtal,
     input  [`BCP_ENERGY_W-1:0] prompt_result_energy,
@@ -26,6 +27,7 @@ module bcp_coinc_output (
     input  [`BCP_ENERGY_W-1:0] prompt_follower_energy,
     input  [    `BCP_DT_W-1:0] prompt_follower_time,
     input                      delayed_result_valid,
+    input                      delayed_result_ready,
     input  [  `BCP_TIME_W-1:0] delayed_result_key,
     input  [ `BCP_GXTAL_W-1:0] delayed_result_gxtal,
     input  [`BCP_ENERGY_W-1:0] delayed_result_energy,
@@ -219,13 +221,13 @@ module bcp_coinc_output (
       delayed_side_key, mark_key
   )));
 
-  assign delayed_go = delayed_result_valid && (!mark_alive || earlier(
+  assign delayed_go = delayed_result_ready && (!mark_alive || earlier(
       delayed_result_key, mark_key
   )) && !(prompt_side_open && (!prompt_side_known || earlier(
       prompt_side_key, delayed_result_key
   )));
 
-  assign prompt_go = prompt_result_valid && (!mark_alive || earlier(
+  assign prompt_go = prompt_result_ready && (!mark_alive || earlier(
       prompt_result_key, mark_key
   )) && !(delayed_side_open && (!delayed_side_known || !earlier(
       prompt_result_key, delayed_side_key

@@ -13,9 +13,12 @@ module bcp_coinc_result #(
     input  [     `BCP_TIME_W-1:0] push_key,
     input  [    `BCP_GXTAL_W-1:0] push_gxtal,
     input  [   `BCP_ENERGY_W-1:0] push_energy,
+    input                         fix,
+    input  [        EXAMINED-1:0] fix_mask,
     input                         take,
     output                        free,
     output                        head_valid,
+    output                        head_ready,
     output [       POINTER_W-1:0] head_base,
     output [$clog2(EXAMINED)-1:0] head_pick,
     output [     `BCP_TIME_W-1:0] head_key,
@@ -40,9 +43,13 @@ module bcp_coinc_result #(
   reg     [   TIME_W-1:0] tail_key_reg;
   reg     [  GXTAL_W-1:0] tail_gxtal_reg;
   reg     [ ENERGY_W-1:0] tail_energy_reg;
+  reg                     pushed_head_reg;
   reg     [   PICK_W-1:0] pick;
   wire                    head_last;
   wire                    retire;
+  wire                    fix_head;
+  wire                    fix_tail;
+  wire    [ EXAMINED-1:0] tail_mask;
   integer                 position;
 
   // pairs leave lowest follower first
@@ -56,6 +63,17 @@ module bcp_coinc_result #(
   assign head_last = ~|(head_mask_reg & (head_mask_reg - 1'b1));
   assign retire    = take && head_last;
   assign free      = !tail_valid_reg || retire;
+
+  // A fix replaces the mask of the entry pushed in the previous cycle. That
+  // entry cannot be taken before, so a fixed head is held for the cycle.
+  assign fix_head   = fix && pushed_head_reg;
+  assign fix_tail   = fix && !pushed_head_reg;
+  assign tail_mask  = fix_tail ? fix_mask : tail_mask_reg;
+  assign head_ready = head_valid_reg && !fix_head;
+
+  always @(posedge clk) begin
+    pushed_head_reg <= push && (retire ? !tail_valid_reg : !head_valid_reg);
+  end
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -73,7 +91,7 @@ module bcp_coinc_result #(
   always @(posedge clk) begin
     if (retire && tail_valid_reg) begin
       head_base_reg   <= tail_base_reg;
-      head_mask_reg   <= tail_mask_reg;
+      head_mask_reg   <= tail_mask;
       head_key_reg    <= tail_key_reg;
       head_gxtal_reg  <= tail_gxtal_reg;
       head_energy_reg <= tail_energy_reg;
@@ -83,6 +101,8 @@ module bcp_coinc_result #(
       head_key_reg    <= push_key;
       head_gxtal_reg  <= push_gxtal;
       head_energy_reg <= push_energy;
+    end else if (fix_head) begin
+      head_mask_reg <= fix_mask;
     end else if (take) begin
       head_mask_reg <= head_mask_reg & (head_mask_reg - 1'b1);
     end
@@ -92,6 +112,8 @@ module bcp_coinc_result #(
       tail_key_reg    <= push_key;
       tail_gxtal_reg  <= push_gxtal;
       tail_energy_reg <= push_energy;
+    end else if (fix_tail) begin
+      tail_mask_reg <= fix_mask;
     end
   end
 

@@ -1,6 +1,8 @@
 `include "bcp_defs.vh"
 
-module bcp_coinc_window (
+module bcp_coinc_window #(
+    parameter RICHEST = 1
+) (
     input  [`BCP_POLICY_W-1:0] policy,
     input                      bound_passed,
     input  [              8:0] examined_present,
@@ -16,15 +18,13 @@ module bcp_coinc_window (
 );
 
   localparam EXAMINED = 8;
-  localparam ENERGY_W = `BCP_ENERGY_W;
-  localparam PICK_W = 3;
 
   wire [EXAMINED-1:0] followers;
   wire [EXAMINED-1:0] good_followers;
   wire [EXAMINED-1:0] beyond;
   wire [EXAMINED-1:0] seen_before;
   wire                several;
-  reg  [EXAMINED-1:0] richest;
+  wire [EXAMINED-1:0] richest;
   reg  [EXAMINED-1:0] policy_mask;
 
   assign followers = examined_present[EXAMINED-1:0] & examined_in_range[EXAMINED-1:0] &
@@ -49,50 +49,24 @@ module bcp_coinc_window (
   assign several  = |(followers & seen_before);
   assign multiple = several | truncated;
 
-  // highest energy, earlier follower on a tie
-  wire [         3:0] pair_valid;
-  wire [ENERGY_W-1:0] pair_energy  [0:3];
-  wire [         3:0] pair_pick;
-  wire [         1:0] quad_valid;
-  wire [ENERGY_W-1:0] quad_energy  [0:1];
-  wire [  PICK_W-2:0] quad_pick    [0:1];
-  wire                winner_valid;
-  wire [  PICK_W-1:0] winner;
-
+  // With RICHEST at 0 a MAX_ENERGY multiple keeps all its good followers, and
+  // the caller narrows them to the winner a cycle later.
   generate
-    for (slot = 0; slot < 4; slot = slot + 1) begin : g_pair
-      wire [ENERGY_W-1:0] early_energy = examined_energy[(2*slot)*ENERGY_W+:ENERGY_W];
-      wire [ENERGY_W-1:0] late_energy = examined_energy[(2*slot+1)*ENERGY_W+:ENERGY_W];
-      wire                take_late;
+    if (RICHEST) begin : g_richest
+      bcp_coinc_richest tournament (
+          .candidates(good_followers),
+          .energies  (examined_energy),
+          .richest   (richest)
+      );
+    end else begin : g_deferred
+      /* verilator lint_off UNUSEDSIGNAL */
+      (* maybe_unused *)
+      wire unused_energy = ^examined_energy;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      assign take_late = good_followers[2*slot+1] &&
-          (!good_followers[2*slot] || (late_energy > early_energy));
-      assign pair_valid[slot] = good_followers[2*slot] | good_followers[2*slot+1];
-      assign pair_energy[slot] = take_late ? late_energy : early_energy;
-      assign pair_pick[slot] = take_late;
-    end
-
-    for (slot = 0; slot < 2; slot = slot + 1) begin : g_quad
-      wire take_late;
-
-      assign take_late = pair_valid[2*slot+1] &&
-          (!pair_valid[2*slot] || (pair_energy[2*slot+1] > pair_energy[2*slot]));
-      assign quad_valid[slot] = pair_valid[2*slot] | pair_valid[2*slot+1];
-      assign quad_energy[slot] = take_late ? pair_energy[2*slot+1] : pair_energy[2*slot];
-      assign quad_pick[slot] = take_late ? {1'b1, pair_pick[2*slot+1]} : {1'b0, pair_pick[2*slot]};
+      assign richest = good_followers;
     end
   endgenerate
-
-  wire final_late;
-
-  assign final_late = quad_valid[1] && (!quad_valid[0] || (quad_energy[1] > quad_energy[0]));
-  assign winner_valid = quad_valid[0] | quad_valid[1];
-  assign winner = final_late ? {1'b1, quad_pick[1]} : {1'b0, quad_pick[0]};
-
-  always @* begin
-    richest = {EXAMINED{1'b0}};
-    richest[winner] = winner_valid;
-  end
 
   // policy outcome
   always @* begin
