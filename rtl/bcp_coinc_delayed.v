@@ -196,18 +196,18 @@ module bcp_coinc_delayed #(
 
     for (slot = 0; slot < STARTS; slot = slot + 1) begin : g_start_check
       wire [TIME_W-1:0] distance = view[slot][TIME_LSB+:TIME_W] - head_key;
+      wire [TIME_W-1:0] next_distance = view[slot][TIME_LSB+:TIME_W] - next_key;
 
       assign early[slot] = entry_present[slot] && step_allowed && earlier(
           view[slot][TIME_LSB+:TIME_W], step_limit
       );
       assign start_near[slot] = ~|distance[TIME_W-1:WIN_W] && (distance[WIN_W-1:0] <= coinc_win);
 
-      assign next_early[slot] = entry_present[slot] && earlier(
-          view[slot][TIME_LSB+:TIME_W], next_key
-      );
-      assign next_beyond[slot] = entry_present[slot] && past_window(
-          view[slot][TIME_LSB+:TIME_W] - next_key, coinc_win
-      );
+      // One subtraction serves both tests, as the single is earlier than the
+      // next key exactly when their difference is negative and not -2^31.
+      assign next_early[slot] = entry_present[slot] && next_distance[TIME_W-1] &&
+          (|next_distance[TIME_W-2:0]);
+      assign next_beyond[slot] = entry_present[slot] && past_window(next_distance, coinc_win);
     end
 
     for (slot = 0; slot < SPAN; slot = slot + 1) begin : g_candidate
