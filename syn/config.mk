@@ -34,6 +34,9 @@ BCP_SRAM_MACROS = \
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# read by every stage before the design is loaded
+export PLATFORM_TCL = $(BCP_ROOT)/syn/sta_setup.tcl
+
 # layout units
 ifeq ($(BCP_UNIT),)
 export DESIGN_NAME = bcp_top
