@@ -28,6 +28,8 @@ set gated_output_max [expr {0.35 * $clk_period}]
 #   register    launched from a register of the driving side, only wire
 #               after it (configuration, run state and run clock copies, the
 #               table ports); the top share covers a wire across the block
+#   request     the calibration and LOR table requests, each decoded from
+#               two registers of the register block by one gate
 #   count       event pulses and the list head into the counters of the
 #               register block, which need about a quarter of the period
 #   idle        idle flags, which pass the top's AND gates into the register
@@ -35,6 +37,11 @@ set gated_output_max [expr {0.35 * $clk_period}]
 #               its token input in the same cycle
 #   handshake   valid, data and ready between neighbouring units, launched
 #               from registers
+#   decided     valid, data and ready that the driving unit decides late in
+#               the cycle and the receiving unit registers within a few gates
+#               (the calibration output, released from the re-sort through
+#               its rank compare and time subtraction, and the
+#               histogrammer's R ready)
 #   root        the merge output, whose 32-bit time is rebuilt from the run
 #               clock after the root register
 #   lane_head   a lane's rank-0 entry, selected through the sorter's AND-OR
@@ -53,9 +60,11 @@ set gated_output_max [expr {0.35 * $clk_period}]
 #               histogrammer
 set cross_unit_budgets {
   register    {0.15 0.10}
+  request     {0.30 0.10}
   count       {0.30 0.10}
   idle        {0.60 0.10}
   handshake   {0.40 0.05}
+  decided     {0.60 0.05}
   root        {0.60 0.05}
   lane_head   {0.38 0.05}
   leaf_ready  {0.72 0.05}
@@ -96,12 +105,14 @@ set unit_ports {
   bcp_calib {
     inputs {
       block {rst_n}
-      register {run_state e_lo e_hi cal_request cal_write cal_addr cal_wdata}
+      register {run_state e_lo e_hi cal_write cal_addr cal_wdata}
+      request {cal_request}
       root {s_valid s_single s_bound s_bound_valid s_closed}
       handshake {m_ready}
     }
     outputs {
-      handshake {s_ready m_valid m_single m_bound m_bound_valid m_closed}
+      handshake {s_ready}
+      decided {m_valid m_single m_bound m_bound_valid m_closed}
       register {cal_done cal_rdata}
       count {accepted rejected resort_drop}
     }
@@ -110,7 +121,7 @@ set unit_ports {
     inputs {
       block {rst_n gate_in}
       register {run_state coinc_win delay_ofs policy min_mod_sep seed_valid seed_coarse}
-      handshake {s_valid s_single s_bound s_bound_valid s_closed}
+      decided {s_valid s_single s_bound s_bound_valid s_closed}
       token {m_ready}
     }
     outputs {
@@ -125,7 +136,8 @@ set unit_ports {
     inputs {
       block {rst_n}
       register {run_state hist_base radial_bins tof_bins tof_bin_w num_planes delay_mode
-        lut_request lut_write lut_addr lut_wdata}
+        lut_write lut_addr lut_wdata}
+      request {lut_request}
       token {s_valid s_token}
       handshake {m_ready}
     }
@@ -146,7 +158,8 @@ set unit_ports {
       axi_ready {m_axi_awready m_axi_wready}
     }
     outputs {
-      handshake {s_ready m_axi_arvalid m_axi_araddr m_axi_rready m_axi_bready}
+      handshake {s_ready m_axi_arvalid m_axi_araddr m_axi_bready}
+      decided {m_axi_rready}
       axi_request {m_axi_awvalid m_axi_awaddr m_axi_wvalid m_axi_wdata}
       count {saturated}
       idle {idle}
@@ -159,7 +172,8 @@ set unit_ports {
       register {run_state list_en list_base list_size list_tail}
       idle {flush}
       token {s_valid s_word}
-      handshake {s_hist_bready s_hist_arvalid s_hist_araddr s_hist_rready}
+      handshake {s_hist_bready s_hist_arvalid s_hist_araddr}
+      decided {s_hist_rready}
       axi_request {s_hist_awvalid s_hist_awaddr s_hist_wvalid s_hist_wdata}
     }
     outputs {
@@ -190,8 +204,8 @@ set unit_ports {
       register {run_state lane_run_state unit_run_state us_tick list_en hist_en delay_mode
         module_en link_timeout coinc_win delay_ofs policy min_mod_sep e_lo e_hi hist_base
         radial_bins tof_bins tof_bin_w num_planes list_base list_size list_tail
-        list_irq_level cal_request cal_write cal_addr cal_wdata lut_request lut_write lut_addr
-        lut_wdata}
+        list_irq_level cal_write cal_addr cal_wdata lut_write lut_addr lut_wdata}
+      request {cal_request lut_request}
     }
   }
 }
