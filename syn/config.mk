@@ -105,6 +105,12 @@ BCP_SRAM_MACROS = RM_IHPSG13_2P_64x32_c2
 export DIE_AREA = 0 0 900 620
 export CORE_AREA = 20 20 880 600
 export PLACE_DENSITY = 0.55
+
+# The macros with their halos cover the top and bottom edges up to x = 763 and
+# the left edge outside the channel between them. Pins there left global route
+# with overflow under the bottom macro, so they are kept off these spans.
+export PLACE_PINS_ARGS = -exclude bottom:0-765 -exclude top:0-765 -exclude left:0-138 \
+	-exclude left:482-620
 endif
 
 ifeq ($(BCP_UNIT),regs)
