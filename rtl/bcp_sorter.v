@@ -24,10 +24,14 @@ module bcp_sorter #(
   // order and occupancy
   reg     [       SLOT_W-1:0] rank_reg         [0:DEPTH-1];
   reg     [       SLOT_W-1:0] rank_next        [0:DEPTH-1];
+  reg     [       SLOT_W-1:0] rank_stay        [0:DEPTH-1];
+  reg     [       SLOT_W-1:0] rank_pop         [0:DEPTH-1];
   reg     [        DEPTH-1:0] valid_reg;
   reg     [        DEPTH-1:0] valid_next;
   reg     [      COUNT_W-1:0] count_reg;
   reg     [      COUNT_W-1:0] count_next;
+  reg     [      COUNT_W-1:0] count_stay;
+  reg     [      COUNT_W-1:0] count_pop;
 
   // the entry written in the previous cycle
   reg     [        DEPTH-1:0] fresh_reg;
@@ -53,7 +57,9 @@ module bcp_sorter #(
   wire    [        KEY_W-1:0] last_distance;
   wire                        last_stays_ahead;
   reg     [        DEPTH-1:0] stays_ahead;
+  wire                        head_stays_ahead;
   reg     [       SLOT_W-1:0] insert_rank;
+  wire    [       SLOT_W-1:0] insert_rank_pop;
   integer                     i;
   integer                     j;
   integer                     k;
@@ -94,11 +100,14 @@ module bcp_sorter #(
     for (k = 0; k < DEPTH; k = k + 1) begin
       stored_key[k] = rows[k*ENTRY_W+DATA_W+:KEY_W];
       distance[k] = stored_key[k] + ~insert_key;
-      stays_ahead[k] = valid_reg[k] & ~popped[k] &
-          (fresh_reg[k] ? last_stays_ahead : distance[k][KEY_W-1]);
+      stays_ahead[k] = valid_reg[k] & (fresh_reg[k] ? last_stays_ahead : distance[k][KEY_W-1]);
       insert_rank = insert_rank + {{(SLOT_W - 1) {1'b0}}, stays_ahead[k]};
     end
   end
+
+  // a popped head no longer counts ahead of the new entry
+  assign head_stays_ahead = |(head_select & stays_ahead);
+  assign insert_rank_pop  = insert_rank - {{(SLOT_W - 1) {1'b0}}, head_stays_ahead};
 
   // A full sorter only takes an insert together with a pop, so the new entry
   // reuses the head's slot. Otherwise it goes to the lowest free slot.
@@ -120,28 +129,34 @@ module bcp_sorter #(
     end
   endgenerate
 
-  // ranks
+  // Ranks and count are worked out for both outcomes of the pop, which then
+  // selects at the flops, because the pop carries the ready of the next unit
+  // and arrives late in the cycle.
   always @* begin
     for (m = 0; m < DEPTH; m = m + 1) begin
-      rank_next[m] = rank_reg[m];
-      if (insert_select[m]) rank_next[m] = insert_rank;
-      else if (insert_valid && !stays_ahead[m])
-        rank_next[m] = rank_reg[m] + {{(SLOT_W - 1) {1'b0}}, ~pop_taken};
-      else if (pop_taken) rank_next[m] = rank_reg[m] - 1'b1;
+      if (insert_select[m]) begin
+        rank_stay[m] = insert_rank;
+        rank_pop[m]  = insert_rank_pop;
+      end else if (insert_valid && !stays_ahead[m]) begin
+        rank_stay[m] = rank_reg[m] + 1'b1;
+        rank_pop[m]  = rank_reg[m];
+      end else begin
+        rank_stay[m] = rank_reg[m];
+        rank_pop[m]  = rank_reg[m] - 1'b1;
+      end
+      rank_next[m] = pop_taken ? rank_pop[m] : rank_stay[m];
     end
   end
 
   // occupancy
   always @* begin
+    count_stay = count_reg + {{(COUNT_W - 1) {1'b0}}, insert_valid};
+    count_pop  = count_reg - {{(COUNT_W - 1) {1'b0}}, ~insert_valid};
     valid_next = (valid_reg & ~popped) | insert_select;
-    count_next = count_reg;
+    count_next = pop_taken ? count_pop : count_stay;
     if (clear) begin
       valid_next = {DEPTH{1'b0}};
       count_next = {COUNT_W{1'b0}};
-    end else if (insert_valid && !pop_taken) begin
-      count_next = count_reg + 1'b1;
-    end else if (!insert_valid && pop_taken) begin
-      count_next = count_reg - 1'b1;
     end
   end
 
