@@ -1217,10 +1217,11 @@ the pulses ``accepted``, ``rejected``, ``resort_drop``, ``prompt_pair``,
 ``e_hi[11:0]``, the ``s_*`` stream from the merge, the ``m_*`` stream to the
 coincidence unit, the table port ``cal_request``, ``cal_write``,
 ``cal_addr[12:0]``, ``cal_wdata[25:0]``, ``cal_done``, ``cal_rdata[25:0]``,
-and the pulses ``accepted``, ``rejected`` and ``resort_drop``. The register
-block holds ``cal_request`` high until ``cal_done`` pulses, for a read or a
-write, and only in IDLE. Bits 15..0 of the table data are the gain and bits
-25..16 the offset.
+and the pulses ``accepted``, ``rejected`` and ``resort_drop``. The output
+single, valid, bound and bound valid are registered, so a single released by
+the re-sort is offered in the next cycle. The register block holds
+``cal_request`` high until ``cal_done`` pulses, for a read or a write, and only
+in IDLE. Bits 15..0 of the table data are the gain and bits 25..16 the offset.
 
 ``bcp_lor``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``hist_base[31:0]``,
 ``radial_bins[8:0]``, ``tof_bins[4:0]``, ``tof_bin_w[11:0]``,

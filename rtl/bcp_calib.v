@@ -186,6 +186,12 @@ module bcp_calib (
   reg                      last_valid_next;
   reg  [       TIME_W-1:0] last_time_reg;
 
+  // output register
+  reg                      output_valid_reg;
+  reg                      output_valid_next;
+  reg  [     SINGLE_W-1:0] output_single_reg;
+  wire                     output_hold;
+
   // output bound
   reg  [       TIME_W-1:0] m_bound_reg;
   reg  [       TIME_W-1:0] m_bound_next;
@@ -354,7 +360,8 @@ module bcp_calib (
   assign head_due = resort_bound_valid_reg & ~head_margin[TIME_W-1];
   assign head_forced = sorter_full & wait_valid_reg;
   assign release_head = ~run_idle & ~sorter_empty & (head_due | head_forced | wait_closed_reg);
-  assign sorter_pop = release_head & m_ready;
+  assign output_hold = output_valid_reg & ~m_ready;
+  assign sorter_pop = release_head & ~output_hold;
 
   // A waiting single earlier than a released one is dropped. The head that
   // leaves in this cycle is never earlier than the last released time, so
@@ -400,19 +407,29 @@ module bcp_calib (
     if (run_idle) last_valid_next = 1'b0;
   end
 
+  // The released head waits in the output register, so m_valid leaves from a
+  // flop instead of the head's rank, key and release subtraction.
+  always @* begin
+    output_valid_next = output_valid_reg;
+    if (run_idle) output_valid_next = 1'b0;
+    else if (~output_hold) output_valid_next = release_head;
+  end
+
   // The output bound is the earlier of the re-sort bound and the head, or
   // the head alone once the input has closed. It lags by a cycle, which is
   // safe because no single is inserted below the re-sort bound of its cycle.
+  // It stays while the output register holds a single, which is never later
+  // than the head behind it.
   always @* begin
     m_bound_next       = m_bound_reg;
     m_bound_valid_next = m_bound_valid_reg;
 
     if (run_idle) begin
       m_bound_valid_next = 1'b0;
-    end else if (~sorter_empty & (head_due | wait_closed_reg)) begin
+    end else if (~output_hold & ~sorter_empty & (head_due | wait_closed_reg)) begin
       m_bound_next       = head_time;
       m_bound_valid_next = 1'b1;
-    end else if (resort_bound_valid_reg & ~wait_closed_reg) begin
+    end else if (~output_hold & resort_bound_valid_reg & ~wait_closed_reg) begin
       m_bound_next       = resort_bound_reg;
       m_bound_valid_next = 1'b1;
     end
@@ -444,6 +461,7 @@ module bcp_calib (
       resort_bound_valid_reg  <= 1'b0;
       wait_closed_reg         <= 1'b0;
       last_valid_reg          <= 1'b0;
+      output_valid_reg        <= 1'b0;
       m_bound_valid_reg       <= 1'b0;
       accepted_reg            <= 1'b0;
       rejected_reg            <= 1'b0;
@@ -472,6 +490,7 @@ module bcp_calib (
       resort_bound_valid_reg  <= resort_bound_valid_next;
       wait_closed_reg         <= wait_closed_next;
       last_valid_reg          <= last_valid_next;
+      output_valid_reg        <= output_valid_next;
       m_bound_valid_reg       <= m_bound_valid_next;
       accepted_reg            <= sorter_pop;
       rejected_reg            <= energy_reject;
@@ -481,15 +500,18 @@ module bcp_calib (
 
   // payload registers
   always @(posedge clk) begin
-    if (sorter_pop) last_time_reg <= head_time;
+    if (sorter_pop) begin
+      last_time_reg     <= head_time;
+      output_single_reg <= {head_time, head_data};
+    end
     m_bound_reg <= m_bound_next;
   end
 
-  assign m_valid       = release_head;
-  assign m_single      = {head_time, head_data};
+  assign m_valid       = output_valid_reg;
+  assign m_single      = output_single_reg;
   assign m_bound       = m_bound_reg;
   assign m_bound_valid = m_bound_valid_reg;
-  assign m_closed      = ~run_idle & wait_closed_reg & sorter_empty;
+  assign m_closed      = ~run_idle & wait_closed_reg & sorter_empty & ~output_valid_reg;
   assign cal_done      = cal_done_reg;
   assign cal_rdata     = ram_table;
   assign accepted      = accepted_reg;

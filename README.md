@@ -99,8 +99,9 @@ A unit passes when every net is routed, the router reports no DRC violation and
 neither the setup slack at the slow corner nor the hold slack at the fast corner
 is negative.
 
-Only the calibration unit has been run (`make pnr UNIT=calib`), with the RTL
-of this release for that unit, and its run did not reach the final report. After global route its
+Only the calibration unit has been run (`make pnr UNIT=calib`), on its RTL
+before `m_valid` came from the output register, and its run did not reach the
+final report. After global route its
 worst setup slack at the slow corner was -0.101 ns (the `m_valid` output, from
 the re-sort's rank flops through the release subtraction) and its worst hold
 slack at the fast corner +0.201 ns, with 9,025 cells and 124,194 um2 of
