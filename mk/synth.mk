@@ -26,7 +26,7 @@ synth-unit: pdk-check flow-check
 	  yosys -q -l $(UNIT_DIR)/yosys.log -c syn/unit_synth.tcl > /dev/null 2>&1 || \
 	  { echo "synth-unit $(UNIT) failed, see $(UNIT_DIR)/yosys.log"; exit 1; }
 	@UNIT=$(UNIT) REPORT_LIBS="$$(sed -n 's/^SLOW_LIB_FILES: //p' $(UNIT_DIR)/flow_vars.txt)" \
-	  REPORT_NETLIST=$(UNIT_DIR)/$(UNIT).v REPORT_TIMING=$(UNIT_DIR)/timing.txt \
+	  REPORT_NETLIST=$(UNIT_DIR)/$(UNIT).v REPORT_SDC=syn/constraint.sdc REPORT_TIMING=$(UNIT_DIR)/timing.txt \
 	  REPORT_PATH=$(UNIT_DIR)/critical_path.rpt \
 	  sta -no_init -no_splash -exit syn/unit_timing.tcl > $(UNIT_DIR)/sta.log 2>&1 || \
 	  { echo "synth-unit $(UNIT) timing failed, see $(UNIT_DIR)/sta.log"; exit 1; }

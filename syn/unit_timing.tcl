@@ -9,14 +9,22 @@ foreach lib $::env(REPORT_LIBS) {
 read_verilog $::env(REPORT_NETLIST)
 link_design $unit
 
-# A unit's ports face other units' flops, so they get the same share of the
-# period as the chip's own ports.
+# A layout unit is timed with the port budgets of the block's SDC, and any
+# other module gets the chip's own 30 % share on every port. The reset is
+# still unbuffered here, so it is left untimed as in make synth.
 create_clock -name clk -period $clk_period [get_ports clk]
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max [expr { 0.30 * $clk_period }] $data_inputs
-set_output_delay -clock clk -max [expr { 0.30 * $clk_period }] [all_outputs]
-set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
-set_load 0.006 [all_outputs]
+if { $unit in {bcp_ingress bcp_merge bcp_calib bcp_coinc bcp_lor bcp_hist bcp_list_axi bcp_regs} } {
+  set ::env(DESIGN_NAME) $unit
+  read_sdc $::env(REPORT_SDC)
+  set budgets "SDC"
+} else {
+  set data_inputs [all_inputs -no_clocks]
+  set_input_delay -clock clk -max [expr { 0.30 * $clk_period }] $data_inputs
+  set_output_delay -clock clk -max [expr { 0.30 * $clk_period }] [all_outputs]
+  set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+  set_load 0.006 [all_outputs]
+  set budgets "30 % of the period on every port"
+}
 foreach name {rst_n gate_in*} {
   set ports [get_ports -quiet $name]
   if { [llength $ports] > 0 } {
@@ -80,7 +88,7 @@ if { [llength $paths] == 0 } {
 }
 
 set report [open $::env(REPORT_TIMING) w]
-puts $report [format "ten worst endpoints at the slow corner, clock %.3f ns" $clk_period]
+puts $report [format "ten worst endpoints at the slow corner, clock %.3f ns, ports from %s" $clk_period $budgets]
 puts $report [format "  %8s  %6s  %6s  %s" slack stages fanout "start -> end"]
 foreach path $paths {
   lassign [path_load $path] stages fanout

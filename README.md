@@ -61,7 +61,7 @@ the OpenROAD flow scripts for `make synth`.
 | `make coverage` | the test list on a coverage build of every bench, with the line, branch and cover bin report of `rtl/` |
 | `make mutants UNITS="..."` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make synth` | synthesis for IHP SG13G2 with the ABC area script, then `syn/report.sh`: standard-cell area of the flat netlist and of each unit against its limit, the ten worst paths before placement, and a failure on any latch or flop input left untimed |
-| `make synth-unit UNIT=bcp_ingress` | one module alone, parameters at their defaults, mapped as in `make synth`: standard-cell area, cells, flops, latches and clock gates, SRAM macros listed apart, and the ten worst paths into flops, macros and outputs at the slow corner, with the ports given 30 % of the period and no wire load, so a path that fails in `make synth` on a high-fanout net can pass here |
+| `make synth-unit UNIT=bcp_ingress` | one module alone, parameters at their defaults, mapped as in `make synth`: standard-cell area, cells, flops, latches and clock gates, SRAM macros listed apart, and the ten worst paths into flops, macros and outputs at the slow corner, with the port budgets of `syn/constraint.sdc` for a layout unit and 30 % of the period on the ports of any other module, and no wire load, so a path that fails in `make synth` on a high-fanout net can pass here |
 | `make ci` | lint, elab, formal, all tests on the coverage build with the coverage check, and the mutant shares, ending with `N passed, N failed` |
 | `make gl-test` | `prompts_rand` on seed 11 on the flat netlist of `make synth` in the Verilator testbench |
 | `make gl-reset-x` | the netlist of `make synth` in Icarus Verilog from X, with a check that every control output is known after reset, and the same check on the RTL |
