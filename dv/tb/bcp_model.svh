@@ -185,6 +185,15 @@ class bcp_model;
   bcp_token_t        pair_tokens[$];
   int                certain_tokens;
 
+  // The delay buffer is modelled only where a test asks for it. An opener is
+  // certainly awaiting its decision while t_y + D + W is at or after the
+  // entering single, since the stream bound cannot pass that single before it
+  // enters. Any other admitted opener may or may not have left, and a single
+  // that meets a full buffer only under that doubt is counted as unsure.
+  bit                model_delay_buffer = 0;
+  int                delay_buffer_depth = 128;
+  int                unsure_delay_overflows;
+
   int unsigned counter[BCP_COUNTERS];
   bit          counter_known[BCP_COUNTERS];
 
@@ -279,6 +288,7 @@ class bcp_model;
     link_error_status_free = '0;
     timeout_status_free = '0;
     ambiguous_timeouts = 0;
+    unsure_delay_overflows = 0;
     foreach (counter[i]) begin
       counter[i] = 0;
       counter_known[i] = 1'b1;
@@ -599,6 +609,16 @@ class bcp_model;
     return window;
   endfunction
 
+  function bit delay_buffer_full(int position, const ref longint waiting[$]);
+    int certain;
+    if (!model_delay_buffer) return 0;
+    certain = 0;
+    foreach (waiting[k]) if (waiting[k] >= stream[position].time_u) certain++;
+    if (certain >= delay_buffer_depth) return 1;
+    if (waiting.size() >= delay_buffer_depth) unsure_delay_overflows++;
+    return 0;
+  endfunction
+
   function void open_windows();
     bit     single_window;
     bit     prompt_open;
@@ -606,6 +626,7 @@ class bcp_model;
     longint last_prompt;
     longint last_delayed;
     int     first_delayed;
+    longint waiting[$];
 
     single_window = policy != 0;
     prompt_open = 0;
@@ -624,7 +645,11 @@ class bcp_model;
         last_prompt = stream[i].time_u;
       end
 
-      if (!single_window || !delayed_open || stream[i].time_u > last_delayed + coinc_win) begin
+      if ((!single_window || !delayed_open || stream[i].time_u > last_delayed + coinc_win) &&
+          delay_buffer_full(i, waiting)) begin
+        counter[BCP_CNT_DELAY_OVERFLOWS]++;
+      end else if (!single_window || !delayed_open || stream[i].time_u > last_delayed + coinc_win) begin
+        if (model_delay_buffer) waiting.push_back(stream[i].time_u + time_delay() + coinc_win);
         start = stream[i].time_u + time_delay();
         while (first_delayed < stream.size() && stream[first_delayed].time_u < start)
           first_delayed++;

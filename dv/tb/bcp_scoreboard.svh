@@ -318,6 +318,9 @@ class bcp_scoreboard;
     if (model.undetermined_words != 0)
       error($sformatf("%0d words lay so near the range limit that either verdict is allowed; the stimulus is ambiguous",
                       model.undetermined_words));
+    if (model.unsure_delay_overflows != 0)
+      error($sformatf("%0d singles met a delay buffer that may or may not be full; the stimulus is ambiguous",
+                      model.unsure_delay_overflows));
     take_beats();
     if (unread.size() != 0) error($sformatf("%0d list words written after LIST_HEAD", unread.size()));
     compare_list();
