@@ -67,10 +67,113 @@ class bcp_test_delay_buffer_full extends bcp_scored_test;
   endtask
 endclass
 
+// Every register against its reset value after the first reset and after a
+// reset that follows a scored run and a write of every writable register.
+class bcp_test_register_reset extends bcp_scored_test;
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] value;
+  } register_value_t;
+
+  function new(bcp_env env);
+    super.new(env, "register_reset");
+    cycle_budget = 60_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 8.0e6;
+  endfunction
+
+  task expect_reset_values(string label);
+    register_value_t expected_values[$];
+    expected_values = '{'{BCP_REG_ID, BCP_ID_VALUE}, '{BCP_REG_RUN, 0}, '{BCP_REG_CONFIG, 32'h1},
+               '{BCP_REG_STATUS, 0}, '{BCP_REG_IRQ_STATUS, 0}, '{BCP_REG_IRQ_EN, 0},
+               '{BCP_REG_MODULE_EN, 32'h00FF_FFFF}, '{BCP_REG_LINK_TIMEOUT, 100},
+               '{BCP_REG_COINC_WIN, 262}, '{BCP_REG_DELAY_OFS, 64}, '{BCP_REG_POLICY, 0},
+               '{BCP_REG_MIN_MOD_SEP, 6}, '{BCP_REG_E_LO, 0}, '{BCP_REG_E_HI, 4095},
+               '{BCP_REG_CAL_ADDR, 0}, '{BCP_REG_HIST_BASE, 0}, '{BCP_REG_RADIAL_BINS, 256},
+               '{BCP_REG_TOF_BINS, 8}, '{BCP_REG_TOF_BIN_W, 100}, '{BCP_REG_NUM_PLANES, 1},
+               '{BCP_REG_LUT_ADDR, 0}, '{BCP_REG_LIST_BASE, 0}, '{BCP_REG_LIST_SIZE, 4096},
+               '{BCP_REG_LIST_TAIL, 0}, '{BCP_REG_LIST_HEAD, 0}, '{BCP_REG_LIST_IRQ_LEVEL, 0},
+               '{BCP_REG_TIMEOUT_STATUS, 0}, '{BCP_REG_LINK_ERROR_STATUS, 0},
+               '{BCP_REG_DROP_STATUS, 0}};
+    for (int i = 0; i < BCP_COUNTERS; i++) expected_values.push_back('{bcp_counter_addr(i), 0});
+    foreach (expected_values[i]) begin
+      logic [31:0] value;
+      bit slverr;
+      env.read_reg(expected_values[i].addr, value, slverr);
+      if (slverr || value !== expected_values[i].value)
+        bcp_error(name, $sformatf("%s: register %h reads %h, PSLVERR %0d, reset value %h", label,
+                                  expected_values[i].addr, value, slverr, expected_values[i].value));
+    end
+    if (env.sys.cb.irq !== 1'b0) bcp_error(name, {label, ": irq high after reset"});
+  endtask
+
+  // Bit-field registers take all ones and keep only their fields. The others
+  // take both ends of their ranges, the last one written staying.
+  task write_every_register();
+    register_value_t writes[$];
+    writes = '{'{BCP_REG_CONFIG, 32'hFFFF_FFFF}, '{BCP_REG_IRQ_EN, 32'hFFFF_FFFF},
+               '{BCP_REG_MODULE_EN, 32'hFFFF_FFFF}, '{BCP_REG_MODULE_EN, 32'h00A5_0F3C},
+               '{BCP_REG_LINK_TIMEOUT, 120}, '{BCP_REG_LINK_TIMEOUT, 0},
+               '{BCP_REG_COINC_WIN, 1048}, '{BCP_REG_COINC_WIN, 1}, '{BCP_REG_DELAY_OFS, 2},
+               '{BCP_REG_DELAY_OFS, 128}, '{BCP_REG_POLICY, 2}, '{BCP_REG_MIN_MOD_SEP, 0},
+               '{BCP_REG_MIN_MOD_SEP, 12}, '{BCP_REG_E_LO, 4095}, '{BCP_REG_E_HI, 0},
+               '{BCP_REG_CAL_ADDR, 6143}, '{BCP_REG_HIST_BASE, 32'hFFFF_FFF8},
+               '{BCP_REG_RADIAL_BINS, 1}, '{BCP_REG_RADIAL_BINS, 384}, '{BCP_REG_TOF_BINS, 1},
+               '{BCP_REG_TOF_BINS, 16}, '{BCP_REG_TOF_BIN_W, 1}, '{BCP_REG_TOF_BIN_W, 4095},
+               '{BCP_REG_NUM_PLANES, 256}, '{BCP_REG_LUT_ADDR, 255},
+               '{BCP_REG_LIST_BASE, 32'hFFFF_E000}, '{BCP_REG_LIST_SIZE, 8192},
+               '{BCP_REG_LIST_TAIL, 32'h1FF8}, '{BCP_REG_LIST_IRQ_LEVEL, 32'h180}};
+    foreach (writes[i]) begin
+      logic [31:0] expected;
+      expected = writes[i].value;
+      if (writes[i].addr == BCP_REG_CONFIG) expected = 32'h7;
+      if (writes[i].addr == BCP_REG_IRQ_EN) expected = 32'h3F;
+      if (writes[i].addr == BCP_REG_MODULE_EN) expected = writes[i].value & 32'h00FF_FFFF;
+      env.write_expect(writes[i].addr, writes[i].value);
+      env.read_expect(writes[i].addr, expected);
+    end
+  endtask
+
+  task body();
+    logic [31:0] value;
+    bit slverr;
+    expect_reset_values("first reset");
+
+    // a run that leaves counters, status and DONE set
+    sb.settings.policy = 2;
+    sb.settings.coinc_win = 400;
+    sb.settings.delay_ofs = 32;
+    sb.settings.min_mod_sep = 4;
+    sb.settings.e_lo = 100;
+    sb.settings.link_timeout = 50;
+    sb.settings.module_en = 24'hFF_FFFF;
+    sb.settings.module_en[7] = 1'b0;
+    scored_random_run(6_000, "before reset");
+    env.read_reg(BCP_REG_SINGLES_IN, value, slverr);
+    if (value == 0) bcp_error(name, "the run before the reset counted no single");
+
+    write_every_register();
+    env.wait_cycles(4);
+    if (env.sys.cb.irq !== 1'b1) bcp_error(name, "irq low with DONE set and every source enabled");
+
+    env.enable_links('0);
+    env.reset();
+    sb.forget_state();
+    expect_reset_values("reset after a run");
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env env);
   case (name)
     "delay_buffer_full": begin
       bcp_test_delay_buffer_full test = new(env);
+      return test;
+    end
+    "register_reset": begin
+      bcp_test_register_reset test = new(env);
       return test;
     end
     default: return null;
