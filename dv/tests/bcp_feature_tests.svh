@@ -166,6 +166,37 @@ class bcp_test_register_reset extends bcp_scored_test;
   endtask
 endclass
 
+// Scored runs at the ends of the coincidence settings, one per policy.
+class bcp_test_settings_extremes extends bcp_scored_test;
+  function new(bcp_env env);
+    super.new(env, "settings_extremes");
+    cycle_budget = 80_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 12.0e6;
+    env.gen.multiple_percent = 20;
+  endfunction
+
+  task body();
+    int unsigned settings[3][4];
+    // policy, COINC_WIN, DELAY_OFS, MIN_MOD_SEP
+    settings = '{'{0, 1, 2, 12}, '{1, 1048, 128, 0}, '{2, 1048, 2, 12}};
+    foreach (settings[run]) begin
+      sb.settings.policy = settings[run][0];
+      sb.settings.coinc_win = settings[run][1];
+      sb.settings.delay_ofs = settings[run][2];
+      sb.settings.min_mod_sep = settings[run][3];
+      env.gen.multiple_window = real'(settings[run][1]);
+      scored_random_run(8_000, $sformatf("policy %0d, W %0d, D %0d, fan %0d", settings[run][0],
+                                         settings[run][1], settings[run][2], settings[run][3]));
+      if (settings[run][1] > 1 && sb.model.counter[BCP_CNT_PROMPTS] == 0)
+        bcp_error(name, $sformatf("run %0d made no prompt pair", run));
+    end
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env env);
   case (name)
     "delay_buffer_full": begin
@@ -174,6 +205,10 @@ function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env en
     end
     "register_reset": begin
       bcp_test_register_reset test = new(env);
+      return test;
+    end
+    "settings_extremes": begin
+      bcp_test_settings_extremes test = new(env);
       return test;
     end
     default: return null;
