@@ -43,6 +43,11 @@ class bcp_hist_model;
   logic [63:0] start_words[longint unsigned];
   logic [63:0] fill_word = '0;
 
+  // Every read in this byte range gets an error response, so each increment
+  // to it is dropped and counted in SATURATED, and its words keep their data.
+  longint unsigned read_error_base = 0;
+  longint unsigned read_error_bytes = 0;
+
   // results
   logic [63:0] final_words[longint unsigned];
   int unsigned word_increments[longint unsigned];
@@ -206,7 +211,11 @@ class bcp_hist_model;
         word_increments[key] = 0;
       end
       word = final_words[key];
-      if (bump(word, lor.lane, lor.negative)) final_words[key] = word;
+      if (key - read_error_base < read_error_bytes) begin
+        saturated++;
+        if (lor.delayed) saturated_delays++;
+        else saturated_prompts++;
+      end else if (bump(word, lor.lane, lor.negative)) final_words[key] = word;
       else begin
         saturated++;
         if (lor.delayed) saturated_delays++;

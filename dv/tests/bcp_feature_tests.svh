@@ -197,6 +197,79 @@ class bcp_test_settings_extremes extends bcp_scored_test;
   endtask
 endclass
 
+// Every read of the first half of set 0 gets an error response, in SUBTRACT
+// mode. The increments to those words are dropped into SATURATED and the
+// words are never written, so every word is checked.
+class bcp_test_hist_read_errors extends bcp_hist_test;
+  function new(bcp_env env);
+    super.new(env, "hist_read_errors");
+    cycle_budget = 90_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 12.0e6;
+    env.gen.random_percent = 30;
+  endfunction
+
+  task body();
+    int unsigned read_errors;
+    int unsigned write_errors;
+
+    hist.enabled = 1;
+    hist.separate = 0;
+    random_geometry();
+    hist.base = 32'h1000_0000 + 32'(8 * $urandom_range(1 << 16, 0));
+    hist.read_error_base = 64'(hist.base);
+    hist.read_error_bytes = hist.set_bytes() / 2;
+    bcp_info(name, $sformatf("base %h, %0d radial bins, %0d ToF bins of %0d, %0d planes", hist.base,
+                             hist.radial_bins, hist.tof_bins, hist.tof_bin_w, hist.num_planes));
+    sb.load_settings();
+    env.dram.error_resp = bcp_chance(50) ? 2'b10 : 2'b11;
+    env.dram.add_error_range(hist.base, hist.set_bytes() / 2);
+    read_errors = env.dram.read_errors;
+    write_errors = env.dram.write_errors;
+    env.write_expect(BCP_REG_IRQ_EN, 32'h20);
+
+    sb.start_run();
+    start_traffic(16_000);
+    env.wait_cycle(env.last_run().start_cycle + 16_000);
+    env.wait_cycles(64);
+    sb.finish_run();
+    env.dram.clear_error_ranges();
+    env.dram.error_resp = 2'b10;
+    sb.check_run("read errors");
+
+    if (env.dram.read_errors == read_errors) bcp_error(name, "no histogram read met the error range");
+    if (env.dram.write_errors != write_errors)
+      bcp_error(name, $sformatf("%0d write errors from a read error range",
+                                env.dram.write_errors - write_errors));
+    if (hist.saturated == 0) bcp_error(name, "no increment was dropped");
+    bcp_info(name, $sformatf("%0d failed reads, %0d increments dropped or saturated",
+                             env.dram.read_errors - read_errors, hist.saturated));
+
+    // status, interrupt and counter
+    env.read_expect(BCP_REG_BUS_ERRORS, env.dram.read_errors - read_errors);
+    env.read_expect(BCP_REG_STATUS, 32'hC, 32'hF);
+    env.read_expect(BCP_REG_IRQ_STATUS, 32'h21, 32'h21);
+    if (env.sys.cb.irq !== 1'b1) bcp_error(name, "irq low with BUS_ERROR set and enabled");
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'h3F);
+    env.write_expect(BCP_REG_IRQ_EN, 32'h0);
+
+    // a clean run over the same words, scored in full
+    hist.read_error_bytes = 0;
+    sb.load_settings();
+    sb.start_run();
+    env.read_expect(BCP_REG_STATUS, 32'h1, 32'hF);
+    random_traffic(6_000);
+    env.wait_cycles(64);
+    sb.finish_run();
+    sb.check_run("after read errors");
+    env.read_expect(BCP_REG_STATUS, 32'h4, 32'hF);
+    hist.enabled = 0;
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env env);
   case (name)
     "delay_buffer_full": begin
@@ -209,6 +282,10 @@ function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env en
     end
     "settings_extremes": begin
       bcp_test_settings_extremes test = new(env);
+      return test;
+    end
+    "hist_read_errors": begin
+      bcp_test_hist_read_errors test = new(env);
       return test;
     end
     default: return null;
