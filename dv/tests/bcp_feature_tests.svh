@@ -270,6 +270,73 @@ class bcp_test_hist_read_errors extends bcp_hist_test;
   endtask
 endclass
 
+// The table windows word by word: unused bits ignored on write and zero on
+// read, the offset not sign-extended, exactly 3 wait states on a read and
+// none on a write, and both addresses wrapping after a read and a write.
+class bcp_test_table_windows extends bcp_release_test;
+  function new(bcp_env env);
+    super.new(env, "table_windows");
+    cycle_budget = 40_000;
+  endfunction
+
+  task timed_write(input logic [11:0] addr, input logic [31:0] data, output int unsigned span);
+    longint unsigned issued;
+    bit slverr;
+    @(env.sys.cb);
+    issued = bcp_cycle();
+    env.write_reg(addr, data, slverr);
+    span = int'(env.apb.last_cycle - issued);
+    if (slverr) bcp_error(name, $sformatf("write of %h to %h got PSLVERR", data, addr));
+  endtask
+
+  task check_window(string label, logic [11:0] address_reg, logic [11:0] data_reg, int last,
+                    logic [31:0] written, logic [31:0] expected);
+    logic [31:0] data;
+    int unsigned plain_span;
+    int unsigned write_span;
+    int unsigned read_span;
+    bit slverr;
+
+    // write and read back the last entry, each wrapping the address
+    env.write_expect(address_reg, last);
+    timed_read(address_reg, data, slverr, plain_span);
+    timed_write(data_reg, written, write_span);
+    env.read_expect(address_reg, 0);
+    env.write_expect(address_reg, last);
+    timed_read(data_reg, data, slverr, read_span);
+    env.read_expect(address_reg, 0);
+
+    if (slverr || data !== expected)
+      bcp_error(name, $sformatf("%s: wrote %h, read %h%s, expected %h", label, written, data,
+                                bcp_note(slverr, " PSLVERR"), expected));
+    if (write_span != plain_span)
+      bcp_error(name, $sformatf("%s: write took %0d cycles against %0d for a register", label,
+                                write_span, plain_span));
+    if (read_span != plain_span + 3)
+      bcp_error(name, $sformatf("%s: read took %0d cycles against %0d for a register, not 3 wait states",
+                                label, read_span, plain_span));
+  endtask
+
+  task body();
+    check_window("CAL_DATA negative offset", BCP_REG_CAL_ADDR, BCP_REG_CAL_DATA, 6143,
+                 32'hFFFF_1234, 32'h03FF_1234);
+    check_window("CAL_DATA lowest offset", BCP_REG_CAL_ADDR, BCP_REG_CAL_DATA, 6143,
+                 32'hAA00_FFFF, 32'h0200_FFFF);
+    check_window("CAL_DATA positive offset", BCP_REG_CAL_ADDR, BCP_REG_CAL_DATA, 6143,
+                 32'h51FF_0001, 32'h01FF_0001);
+    check_window("LUT_DATA valid", BCP_REG_LUT_ADDR, BCP_REG_LUT_DATA, 255, 32'hFFFF_FF2A,
+                 32'h0000_012A);
+    check_window("LUT_DATA not valid", BCP_REG_LUT_ADDR, BCP_REG_LUT_DATA, 255, 32'h8000_FEFF,
+                 32'h0000_00FF);
+
+    // the tables now hold other data, so the next run loads them whole
+    sb.calibration_loaded = 0;
+    sb.settings.calibration[6143] = 26'h1FF_0001;
+    sb.settings.calibration[5900] = 26'h200_8000;
+    scored_random_run(5_000, "after the window checks");
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env env);
   case (name)
     "delay_buffer_full": begin
@@ -286,6 +353,10 @@ function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env en
     end
     "hist_read_errors": begin
       bcp_test_hist_read_errors test = new(env);
+      return test;
+    end
+    "table_windows": begin
+      bcp_test_table_windows test = new(env);
       return test;
     end
     default: return null;
