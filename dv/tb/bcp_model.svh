@@ -165,6 +165,12 @@ class bcp_model;
   // +MODEL_TRACE lists the fate of every transfer
   bit          trace;
 
+  // Forced sorter releases are modelled only where a test asks for it. They
+  // depend on the words alone, because an entry above B cannot leave, so a
+  // full sorter of such entries is an overflow whatever the merge does.
+  bit          model_sorter = 0;
+  int          sorter_depth = 8;
+
   // words this close to the range limit, in LSB beyond the span in which they
   // can be checked, are left undetermined
   longint      range_margin = 256 * 1024;
@@ -374,6 +380,7 @@ class bcp_model;
     bit          lane_timed_out[24];
     longint unsigned idle_since_kept[24];
     longint unsigned empty_from[24];
+    longint      held[24][$];
 
     for (int lane = 0; lane < 24; lane++) begin
       lane_seeded[lane] = 0;
@@ -468,6 +475,7 @@ class bcp_model;
         lane_seeded[lane] = 1;
         bound_u[lane] = (kind == BCP_KIND_SINGLE) ? time_u - 16777 : time_u;
         outcome = (kind == BCP_KIND_SINGLE) ? BCP_FATE_STORED : BCP_FATE_HEARTBEAT;
+        if (kind == BCP_KIND_SINGLE) held[lane].push_back(time_u);
       end else begin
         distance = time32 - 32'(bound_u[lane] + longint'(reference32));
         if (kind == BCP_KIND_HEARTBEAT) begin
@@ -479,8 +487,24 @@ class bcp_model;
         end else if (distance[31]) outcome = BCP_FATE_LATE;
         else begin
           outcome = BCP_FATE_STORED;
-          if (time_u - 16777 > bound_u[lane]) bound_u[lane] = time_u - 16777;
+          if (model_sorter && held[lane].size() >= sorter_depth) begin
+            counter[BCP_CNT_SORTER_OVERFLOWS]++;
+            bound_u[lane] = held[lane][0];
+            foreach (held[lane][k]) if (held[lane][k] < bound_u[lane]) bound_u[lane] = held[lane][k];
+            if (time_u < bound_u[lane]) outcome = BCP_FATE_LATE;
+          end
+          if (outcome == BCP_FATE_STORED) begin
+            held[lane].push_back(time_u);
+            if (time_u - 16777 > bound_u[lane]) bound_u[lane] = time_u - 16777;
+          end
         end
+      end
+
+      // entries at or below B leave without an overflow
+      begin
+        longint above[$];
+        foreach (held[lane][k]) if (held[lane][k] > bound_u[lane]) above.push_back(held[lane][k]);
+        held[lane] = above;
       end
 
       case (outcome)

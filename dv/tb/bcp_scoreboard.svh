@@ -485,7 +485,11 @@ class bcp_scoreboard;
     if (value[2:0] != 3'b100) error($sformatf("STATUS %h after the drain, expected IDLE with DONE", value));
 
     read_counters();
-    if (counter_value[BCP_CNT_SORTER_OVERFLOWS] != 0) begin
+    if (model.model_sorter) begin
+      if (counter_value[BCP_CNT_SORTER_OVERFLOWS] != model.counter[BCP_CNT_SORTER_OVERFLOWS])
+        error($sformatf("SORTER_OVERFLOWS %0d, expected %0d", counter_value[BCP_CNT_SORTER_OVERFLOWS],
+                        model.counter[BCP_CNT_SORTER_OVERFLOWS]));
+    end else if (counter_value[BCP_CNT_SORTER_OVERFLOWS] != 0) begin
       if (expect_no_overflow || mismatches != 0)
         error($sformatf("SORTER_OVERFLOWS %0d, so the prediction is not exact",
                         counter_value[BCP_CNT_SORTER_OVERFLOWS]));

@@ -337,6 +337,70 @@ class bcp_test_table_windows extends bcp_release_test;
   endtask
 endclass
 
+// Bursts of singles within DISORDER on single lanes, so their sorters fill
+// with entries above B. Lane 3 overflows once and keeps the waiting single,
+// lane 5 overflows and then drops it as late, lane 7 has a heartbeat lift
+// half its entries to B first and has no overflow, and lane 9 overflows on
+// each of its last four singles. Lanes 15 and 21 give some of them partners.
+class bcp_test_sorter_overflow extends bcp_scored_test;
+  function new(bcp_env env);
+    super.new(env, "sorter_overflow");
+    cycle_budget = 30_000;
+  endfunction
+
+  function void configure();
+    sb.model.model_sorter = 1;
+  endfunction
+
+  function bcp_case bursts();
+    bcp_case stimulus;
+    longint unsigned start;
+    int lanes[6];
+    stimulus = new("bursts");
+    stimulus.settings["MODULE_EN"] = "2082A8";
+    start = 64'd5000 << 10;
+    lanes = '{3, 5, 7, 9, 15, 21};
+    foreach (lanes[i]) stimulus.add_heartbeat(0, lanes[i], 50'(start - 2048));
+
+    for (int k = 0; k < 9; k++) begin
+      stimulus.add_single(10 + k, 3, 50'(start + 1000 * k), 16 * k + 1, 600 + k);
+      if (k % 4 == 0) stimulus.add_single(10 + k, 15, 50'(start + 1000 * k + 100), 16 * k + 2, 700);
+    end
+
+    for (int k = 0; k < 8; k++)
+      stimulus.add_single(40 + k, 5, 50'(start + 20_000 + 1000 * k), 16 * k + 3, 800 + k);
+    stimulus.add_single(48, 5, 50'(start + 20_000 - 300), 200, 900);
+
+    for (int k = 0; k < 8; k++)
+      stimulus.add_single(70 + k, 7, 50'(start + 40_000 + 1000 * k), 16 * k + 4, 1000 + k);
+    stimulus.add_heartbeat(78, 7, 50'(start + 40_000 + 3500));
+    stimulus.add_single(79, 7, 50'(start + 48_000), 201, 1100);
+
+    for (int k = 0; k < 12; k++) begin
+      stimulus.add_single(100 + k, 9, 50'(start + 60_000 + 1000 * k), 16 * k + 5, 1200 + k);
+      if (k inside {0, 1, 5, 11})
+        stimulus.add_single(100 + k, 21, 50'(start + 60_000 + 1000 * k + 100), 16 * k + 6, 1300);
+    end
+
+    // release
+    for (int beat = 0; beat < 3; beat++)
+      foreach (lanes[i])
+        stimulus.add_heartbeat(200 + 16 * beat, lanes[i], 50'(start + ((150 + 16 * beat) << 10)));
+    stimulus.stop_offset = 260;
+    return stimulus;
+  endfunction
+
+  task body();
+    play_case(bursts(), 0);
+    if (sb.model.counter[BCP_CNT_SORTER_OVERFLOWS] != 6 || sb.model.counter[BCP_CNT_DROPPED] != 1)
+      bcp_error(name, $sformatf("model has %0d sorter overflows and %0d drops, the bursts make 6 and 1",
+                                sb.model.counter[BCP_CNT_SORTER_OVERFLOWS],
+                                sb.model.counter[BCP_CNT_DROPPED]));
+    if (sb.counter_value[BCP_CNT_PROMPTS] == 0) bcp_error(name, "no prompt pair");
+    env.read_expect(BCP_REG_DROP_STATUS, 32'h20);
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env env);
   case (name)
     "delay_buffer_full": begin
@@ -357,6 +421,10 @@ function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env en
     end
     "table_windows": begin
       bcp_test_table_windows test = new(env);
+      return test;
+    end
+    "sorter_overflow": begin
+      bcp_test_sorter_overflow test = new(env);
       return test;
     end
     default: return null;
