@@ -401,6 +401,102 @@ class bcp_test_sorter_overflow extends bcp_scored_test;
   endtask
 endclass
 
+// Gate edges that no stream bound can stamp. A run without a link word has
+// no seed and writes no gate word. In the next run the edges before the first
+// bound are held one per input, with later edges of that input merged into
+// the held word, and stamped with the first bound. Edges in IDLE between the
+// runs are ignored.
+class bcp_test_gate_before_seed extends bcp_scored_test;
+  localparam longint unsigned FIRST_COARSE = 5000;
+
+  function new(bcp_env env);
+    super.new(env, "gate_before_seed");
+    cycle_budget = 40_000;
+  endfunction
+
+  // lanes 0 and 12 open together at the first bound, then three pairs
+  function bcp_case late_links();
+    bcp_case stimulus;
+    longint unsigned start;
+    stimulus = new("late links");
+    stimulus.settings["MODULE_EN"] = "001001";
+    start = (FIRST_COARSE << 10) + 600;
+    stimulus.add_heartbeat(300, 0, 50'(start));
+    stimulus.add_heartbeat(300, 12, 50'(start));
+    for (int k = 0; k < 3; k++) begin
+      stimulus.add_single(320 + 10 * k, 0, 50'(start + 10_000 * (k + 1)), 40 + k, 500);
+      stimulus.add_single(320 + 10 * k, 12, 50'(start + 10_000 * (k + 1) + 150), 60 + k, 520);
+    end
+    for (int beat = 0; beat < 4; beat++) begin
+      stimulus.add_heartbeat(400 + 16 * beat, 0, 50'(start + ((100 + 16 * beat) << 10)));
+      stimulus.add_heartbeat(400 + 16 * beat, 12, 50'(start + ((100 + 16 * beat) << 10)));
+    end
+    stimulus.stop_offset = 520;
+    return stimulus;
+  endfunction
+
+  // edges relative to the cycle in which RUN = 1 is written
+  task edges_after_start();
+    longint unsigned now;
+    while (!env.running) @(env.sys.cb);
+    now = bcp_cycle();
+    env.gate.set_level(now + 30, 1, 1'b1);
+    env.gate.set_level(now + 50, 1, 1'b0);
+    env.gate.set_level(now + 70, 1, 1'b1);
+    env.gate.set_level(now + 40, 2, 1'b1);
+    env.gate.set_level(now + 420, 3, 1'b1);
+    env.gate.set_level(now + 470, 3, 1'b0);
+  endtask
+
+  task body();
+    logic [63:0] expected[$];
+
+    // a run without a seed
+    sb.gate_inputs_unchecked = 4'hF;
+    env.enable_links('0);
+    sb.load_settings();
+    sb.start_run();
+    env.gate.add_pulses(0, bcp_cycle() + 20, 60, 20, 4);
+    env.gate.add_pulses(2, bcp_cycle() + 50, 100, 30, 2);
+    env.wait_cycles(400);
+    sb.finish_run();
+    sb.check_run("no seed");
+    if (sb.observed.size() != 0)
+      bcp_error(name, $sformatf("%0d list words from a run without a seed, the first %s",
+                                sb.observed.size(), bcp_word_text(sb.observed[0])));
+
+    // IDLE
+    env.gate.add_pulses(0, bcp_cycle() + 20, 40, 10, 3);
+    env.gate.set_level(bcp_cycle() + 30, 3, 1'b1);
+    env.gate.set_level(bcp_cycle() + 90, 3, 1'b0);
+    env.wait_cycles(200);
+
+    // edges before the first bound
+    sb.gate_inputs_unchecked = 4'b0110;
+    fork
+      edges_after_start();
+    join_none
+    foreach (env.links[i]) env.links[i].heartbeats_on = 0;
+    play_case(late_links(), 0);
+    foreach (env.links[i]) env.links[i].heartbeats_on = 1;
+
+    expected = '{bcp_gate_word(1, 1'b1, 40'(FIRST_COARSE)), bcp_gate_word(2, 1'b1, 40'(FIRST_COARSE))};
+    if (sb.unchecked_gates.size() != 2)
+      bcp_error(name, $sformatf("%0d gate words on inputs 1 and 2, expected 2",
+                                sb.unchecked_gates.size()));
+    foreach (sb.unchecked_gates[i]) begin
+      int index;
+      index = int'(sb.unchecked_gates[i][41:40]) - 1;
+      if (index < 0 || index > 1 || sb.unchecked_gates[i] !== expected[index])
+        bcp_error(name, $sformatf("gate word %s, expected one of %s and %s",
+                                  bcp_word_text(sb.unchecked_gates[i]), bcp_word_text(expected[0]),
+                                  bcp_word_text(expected[1])));
+    end
+    if (sb.gate_words != 4) bcp_error(name, $sformatf("%0d gate words, expected 4", sb.gate_words));
+    sb.gate_inputs_unchecked = '0;
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env env);
   case (name)
     "delay_buffer_full": begin
@@ -425,6 +521,10 @@ function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env en
     end
     "sorter_overflow": begin
       bcp_test_sorter_overflow test = new(env);
+      return test;
+    end
+    "gate_before_seed": begin
+      bcp_test_gate_before_seed test = new(env);
       return test;
     end
     default: return null;
