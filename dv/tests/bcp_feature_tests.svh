@@ -497,6 +497,41 @@ class bcp_test_gate_before_seed extends bcp_scored_test;
   endtask
 endclass
 
+// Generator traffic with 16 Mcps bursts on three modules, so that their
+// sorters fill within the disorder span and release their earliest entries
+// by force. The model predicts every overflow and the drops that follow.
+class bcp_test_sorter_bursts extends bcp_scored_test;
+  function new(bcp_env env);
+    super.new(env, "sorter_bursts");
+    cycle_budget = 60_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 8.0e6;
+    sb.model.model_sorter = 1;
+  endfunction
+
+  task body();
+    longint unsigned now;
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+    env.gen.add_burst(2, now + 1_000, now + 3_000, 16.0e6);
+    env.gen.add_burst(9, now + 2_500, now + 4_500, 16.0e6);
+    env.gen.add_burst(17, now + 5_000, now + 7_000, 16.0e6);
+    random_traffic(9_000);
+    env.wait_cycles(64);
+    sb.finish_run();
+    sb.check_run("bursts");
+    bcp_info(name, $sformatf("%0d sorter overflows, %0d dropped",
+                             sb.counter_value[BCP_CNT_SORTER_OVERFLOWS],
+                             sb.counter_value[BCP_CNT_DROPPED]));
+    if (sb.model.counter[BCP_CNT_SORTER_OVERFLOWS] == 0)
+      bcp_error(name, "the bursts never filled a sorter");
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env env);
   case (name)
     "delay_buffer_full": begin
@@ -525,6 +560,10 @@ function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env en
     end
     "gate_before_seed": begin
       bcp_test_gate_before_seed test = new(env);
+      return test;
+    end
+    "sorter_bursts": begin
+      bcp_test_sorter_bursts test = new(env);
       return test;
     end
     default: return null;
