@@ -532,6 +532,51 @@ class bcp_test_sorter_bursts extends bcp_scored_test;
   endtask
 endclass
 
+// Module d pairs with module 2d mod 24 for every d, one window each, so that
+// every ring distance, the wrap past module 23 included, meets MIN_MOD_SEP at
+// 6, 12 and 0. The pair of two singles in module 0 never counts. No lane
+// carries more than three singles, because the merge waits for the final
+// heartbeats and a longer train would fill the lane's sorter.
+class bcp_test_fan_edges extends bcp_scored_test;
+  function new(bcp_env env);
+    super.new(env, "fan_edges");
+    cycle_budget = 30_000;
+  endfunction
+
+  function bcp_case partners(int unsigned fan);
+    bcp_case stimulus;
+    longint unsigned start;
+    stimulus = new($sformatf("fan %0d", fan));
+    stimulus.settings["MIN_MOD_SEP"] = $sformatf("%0d", fan);
+    start = 64'd5000 << 10;
+    for (int distance = 0; distance < BCP_LANES; distance++) begin
+      longint unsigned stamp;
+      stamp = start + 3000 * distance;
+      stimulus.add_single(2 + 2 * distance, distance, 50'(stamp), distance, 700);
+      stimulus.add_single(3 + 2 * distance, (2 * distance) % BCP_LANES, 50'(stamp + 100),
+                          100 + distance, 800);
+    end
+    for (int beat = 0; beat < 3; beat++)
+      for (int lane = 0; lane < BCP_LANES; lane++)
+        stimulus.add_heartbeat(200 + 16 * beat, lane, 50'(start + ((150 + 16 * beat) << 10)));
+    stimulus.stop_offset = 260;
+    return stimulus;
+  endfunction
+
+  task body();
+    int unsigned fans[3];
+    int unsigned expected[3];
+    fans = '{6, 12, 0};
+    expected = '{13, 1, 23};
+    foreach (fans[i]) begin
+      play_case(partners(fans[i]), 0);
+      if (sb.model.counter[BCP_CNT_PROMPTS] != expected[i])
+        bcp_error(name, $sformatf("fan %0d: model has %0d prompts, the partners make %0d", fans[i],
+                                  sb.model.counter[BCP_CNT_PROMPTS], expected[i]));
+    end
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env env);
   case (name)
     "delay_buffer_full": begin
@@ -564,6 +609,10 @@ function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env en
     end
     "sorter_bursts": begin
       bcp_test_sorter_bursts test = new(env);
+      return test;
+    end
+    "fan_edges": begin
+      bcp_test_fan_edges test = new(env);
       return test;
     end
     default: return null;
