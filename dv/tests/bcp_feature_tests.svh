@@ -577,6 +577,62 @@ class bcp_test_fan_edges extends bcp_scored_test;
   endtask
 endclass
 
+// Histogram runs at the ends of the geometry registers: 384 radial bins with
+// 16 ToF bins and one plane per ring pair, then one radial bin and one ToF
+// bin, then an odd RADIAL_BINS with five ToF bins, so two words a LOR, and
+// valid planes at and above NUM_PLANES.
+class bcp_test_hist_geometry_edges extends bcp_hist_test;
+  function new(bcp_env env);
+    super.new(env, "hist_geometry_edges");
+    cycle_budget = 90_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 12.0e6;
+  endfunction
+
+  task run_geometry(string label, bit separate);
+    hist.enabled = 1;
+    hist.separate = separate;
+    hist.base = 32'h2000_0000 + 32'(8 * $urandom_range(1 << 16, 0));
+    sb.load_settings();
+    sb.start_run();
+    random_traffic(8_000);
+    env.wait_cycles(64);
+    sb.finish_run();
+    sb.check_run(label);
+    bcp_info(name, $sformatf("%s: %0d prompts and %0d delays binned, %0d out of range", label,
+                             hist.binned_prompts, hist.binned_delays, hist.out_of_range));
+  endtask
+
+  task body();
+    hist.radial_bins = 384;
+    hist.tof_bins = 16;
+    hist.tof_bin_w = 4095;
+    hist.plane_per_ring_pair();
+    run_geometry("384 radial bins, 16 ToF bins", 1);
+    if (hist.binned_prompts == 0) bcp_error(name, "no prompt binned with the widest geometry");
+
+    hist.radial_bins = 1;
+    hist.tof_bins = 1;
+    hist.tof_bin_w = 300;
+    michelogram(15);
+    run_geometry("one radial bin, one ToF bin", 0);
+    if (hist.out_of_range == 0) bcp_error(name, "nothing out of range with one radial bin");
+
+    hist.radial_bins = 255;
+    hist.tof_bins = 5;
+    hist.tof_bin_w = 33;
+    michelogram(3);
+    hist.num_planes = 40;
+    run_geometry("255 radial bins, 5 ToF bins, 40 planes", 0);
+    if (hist.binned_prompts == 0 || hist.out_of_range == 0)
+      bcp_error(name, "the odd geometry binned nothing or lost nothing to its limits");
+    hist.enabled = 0;
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env env);
   case (name)
     "delay_buffer_full": begin
@@ -613,6 +669,10 @@ function automatic bcp_base_test bcp_create_feature_test(string name, bcp_env en
     end
     "fan_edges": begin
       bcp_test_fan_edges test = new(env);
+      return test;
+    end
+    "hist_geometry_edges": begin
+      bcp_test_hist_geometry_edges test = new(env);
       return test;
     end
     default: return null;
