@@ -183,6 +183,7 @@ module bcp_hist #(
   wire                apply_error;
   wire [  SLOT_W-1:0] read_slot;
   wire [  SLOT_W-1:0] apply_slot;
+  reg  [   SLOTS-1:0] slot_applied;
   wire [COUNTS_W-1:0] apply_counts;
   wire                apply_negative;
   wire [  WORD_W-1:0] apply_word;
@@ -190,7 +191,7 @@ module bcp_hist #(
   wire [  DATA_W-1:0] apply_data;
   wire [COUNTS_W-1:0] apply_lost;
   wire                write_push;
-  wire                write_full;
+  reg                 write_full_reg;
   wire                table_match;
   reg  [ WRITE_W-1:0] table_entry;
 
@@ -226,7 +227,7 @@ module bcp_hist #(
       slot_open[slot] = ((slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_READ) ||
                          (slot_state_reg[slot*STATE_W+:STATE_W] == SLOT_FORWARD)) &&
           (slot_negative_reg[slot] == head_negative_reg) && !slot_full[slot] &&
-          !(apply_fire && (apply_slot == slot[SLOT_W-1:0]));
+          !slot_applied[slot];
     end
   end
 
@@ -237,7 +238,7 @@ module bcp_hist #(
     free_found = 1'b0;
     free_slot  = {SLOT_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_vacant[slot] = !slot_busy[slot] || (apply_fire && (apply_slot == slot[SLOT_W-1:0]));
+      slot_vacant[slot] = !slot_busy[slot] || slot_applied[slot];
       if (!free_found && slot_vacant[slot]) begin
         free_found = 1'b1;
         free_slot  = slot[SLOT_W-1:0];
@@ -269,8 +270,7 @@ module bcp_hist #(
       slot_count_next[slot] = slot_count_reg[slot];
       slot_source_next[slot] = slot_source_reg[slot];
 
-      if (apply_fire && (apply_slot == slot[SLOT_W-1:0]))
-        slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
+      if (slot_applied[slot]) slot_state_next[slot*STATE_W+:STATE_W] = SLOT_FREE;
 
       if (head_allocate && (free_slot == slot[SLOT_W-1:0])) begin
         slot_state_next[slot*STATE_W+:STATE_W] = head_forward ? SLOT_FORWARD : SLOT_READ;
@@ -342,6 +342,7 @@ module bcp_hist #(
   reg  [         WRITES-1:0] write_live_next;
   reg  [WRITE_POINTER_W-1:0] write_tail_reg;
   reg  [WRITE_POINTER_W-1:0] write_tail_next;
+  reg  [WRITE_POINTER_W-1:0] write_ready_tail_reg;
   reg  [WRITE_POINTER_W-1:0] write_address_pointer_reg;
   reg  [WRITE_POINTER_W-1:0] write_address_pointer_next;
   reg  [WRITE_POINTER_W-1:0] write_data_pointer_reg;
@@ -354,7 +355,6 @@ module bcp_hist #(
   reg  [         DATA_W-1:0] write_data                 [0:WRITES-1];
   reg  [         WRITES-1:0] write_settling;
   reg  [         WRITES-1:0] write_hit;
-  wire [WRITE_POINTER_W-1:0] write_ready_tail;
   wire [        WRITE_W-1:0] write_tail_index;
   wire [        WRITE_W-1:0] write_head_index;
   wire                       aw_valid;
@@ -365,19 +365,15 @@ module bcp_hist #(
 
   assign write_tail_index = write_tail_reg[WRITE_W-1:0];
   assign write_head_index = write_head_reg[WRITE_W-1:0];
-  assign write_full = (write_tail_reg[WRITE_W] != write_head_reg[WRITE_W]) &&
-      (write_tail_index == write_head_index);
-
-  // the entry pushed last cycle is settling and is not read yet
-  assign write_ready_tail = write_tail_reg - {{WRITE_W{1'b0}}, write_settle_reg};
-
+  // The row pushed last cycle still settles and is not read, so the table is
+  // ready up to the last cycle's tail, which is kept in a register of its own.
   always @* begin : table_lookup
     integer entry;
     for (entry = 0; entry < WRITES; entry = entry + 1) begin
       write_word[entry] = table_rows[entry*TABLE_W+DATA_W+:WORD_W];
       write_data[entry] = table_rows[entry*TABLE_W+:DATA_W];
       write_settling[entry] = write_settle_reg &&
-          (write_ready_tail[WRITE_W-1:0] == entry[WRITE_W-1:0]);
+          (write_ready_tail_reg[WRITE_W-1:0] == entry[WRITE_W-1:0]);
       write_hit[entry] = write_live_reg[entry] && !write_settling[entry] &&
           (write_word[entry] == head_word_reg);
     end
@@ -396,46 +392,86 @@ module bcp_hist #(
 
   // Forwarding. The slot whose source row is next at the tail goes first,
   // because only its own push may overwrite that row.
-  reg  [  SLOTS-1:0] slot_holds_tail;
-  reg                tail_held;
-  reg                forward_found;
-  reg  [ SLOT_W-1:0] forward_slot;
+  reg  [  SLOTS-1:0] slot_holds_tail_reg;
+  reg  [  SLOTS-1:0] slot_holds_tail_next;
+  wire               tail_held;
+  wire [WRITE_W-1:0] write_tail_following;
+  wire               entry_at_tail;
+  wire               entry_following_tail;
+  reg                forward_found_reg;
+  reg                forward_found_next;
+  reg  [ SLOT_W-1:0] forward_slot_reg;
+  reg  [ SLOT_W-1:0] forward_slot_next;
   reg  [WRITE_W-1:0] forward_source;
   reg  [ DATA_W-1:0] forward_data;
   reg                read_turn_reg;
   wire               read_open;
   wire               forward_ready;
 
-  always @* begin : forward_search
+  assign tail_held = |slot_holds_tail_reg;
+
+  always @* begin : forward_source_select
     integer slot;
-    tail_held = 1'b0;
-    forward_found = 1'b0;
-    forward_slot = {SLOT_W{1'b0}};
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_holds_tail[slot] = slot_forward[slot] && (slot_source_reg[slot] == write_tail_index);
-      if (slot_holds_tail[slot]) tail_held = 1'b1;
-    end
-    for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
-      if (tail_held ? slot_holds_tail[slot] : slot_forward[slot]) begin
-        forward_found = 1'b1;
-        forward_slot  = slot[SLOT_W-1:0];
-      end
-    end
     forward_source = {WRITE_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (forward_slot == slot[SLOT_W-1:0]) forward_source = slot_source_reg[slot];
+      if (forward_slot_reg == slot[SLOT_W-1:0]) forward_source = slot_source_reg[slot];
     end
     forward_data = write_data[forward_source];
   end
 
+  // The tail holders and the forward slot are found a cycle ahead from the
+  // next slot states, because the search would otherwise gate the read data
+  // and the slot update. Both places of the next tail are compared, and the
+  // push picks one at the end.
+  assign write_tail_following = write_tail_index + 1'b1;
+  assign entry_at_tail = (table_entry == write_tail_index);
+  assign entry_following_tail = (table_entry == write_tail_following);
+
+  always @* begin : tail_hold_update
+    integer slot;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (head_allocate && (free_slot == slot[SLOT_W-1:0])) begin
+        slot_holds_tail_next[slot] = head_forward &&
+            (write_push ? entry_following_tail : entry_at_tail);
+      end else begin
+        slot_holds_tail_next[slot] = slot_forward[slot] &&
+            !slot_applied[slot] &&
+            (write_push ? (slot_source_reg[slot] == write_tail_following) :
+                          (slot_source_reg[slot] == write_tail_index));
+      end
+    end
+  end
+
+  always @* begin : forward_search
+    integer slot;
+    forward_found_next = 1'b0;
+    forward_slot_next  = {SLOT_W{1'b0}};
+    for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
+      if ((|slot_holds_tail_next) ? slot_holds_tail_next[slot] :
+          (slot_state_next[slot*STATE_W+:STATE_W] == SLOT_FORWARD)) begin
+        forward_found_next = 1'b1;
+        forward_slot_next  = slot[SLOT_W-1:0];
+      end
+    end
+  end
+
   // read data and forwards share the apply stage and take turns
-  assign forward_ready = forward_found && !write_full;
-  assign read_open = !write_full && !tail_held && (!forward_ready || read_turn_reg);
+  assign forward_ready = forward_found_reg && !write_full_reg;
+  assign read_open = !write_full_reg && !tail_held && (!forward_ready || read_turn_reg);
   assign read_fire = m_axi_rvalid && read_open;
   assign forward_fire = forward_ready && !read_fire;
   assign apply_fire = read_fire || forward_fire;
   assign apply_error = read_fire && m_axi_rresp[1];
-  assign apply_slot = read_fire ? read_slot : forward_slot;
+
+  always @* begin : apply_select
+    integer slot;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_applied[slot] = read_fire ? (read_slot == slot[SLOT_W-1:0]) :
+          (forward_ready && (forward_slot_reg == slot[SLOT_W-1:0]));
+    end
+  end
+
+  assign apply_slot = read_fire ? read_slot : forward_slot_reg;
   assign apply_base = read_fire ? m_axi_rdata : forward_data;
   assign apply_counts = slot_count_reg[apply_slot];
   assign apply_negative = slot_negative_reg[apply_slot];
@@ -496,8 +532,8 @@ module bcp_hist #(
   );
 
   // AW and W are driven from the table rows, which hold still until B
-  assign aw_valid = (write_address_pointer_reg != write_ready_tail);
-  assign w_valid  = (write_data_pointer_reg != write_ready_tail);
+  assign aw_valid = (write_address_pointer_reg != write_ready_tail_reg);
+  assign w_valid  = (write_data_pointer_reg != write_ready_tail_reg);
   assign aw_fire  = aw_valid && m_axi_awready;
   assign w_fire   = w_valid && m_axi_wready;
   assign b_fire   = m_axi_bvalid;
@@ -554,7 +590,12 @@ module bcp_hist #(
       write_address_pointer_reg <= {WRITE_POINTER_W{1'b0}};
       write_data_pointer_reg    <= {WRITE_POINTER_W{1'b0}};
       write_head_reg            <= {WRITE_POINTER_W{1'b0}};
+      write_ready_tail_reg      <= {WRITE_POINTER_W{1'b0}};
+      write_full_reg            <= 1'b0;
       write_settle_reg          <= 1'b0;
+      slot_holds_tail_reg       <= {SLOTS{1'b0}};
+      forward_found_reg         <= 1'b0;
+      forward_slot_reg          <= {SLOT_W{1'b0}};
       lost_reg                  <= {COUNTS_W{1'b0}};
       saturated_reg             <= {SATURATED_W{1'b0}};
     end else begin
@@ -565,7 +606,7 @@ module bcp_hist #(
       head_valid_reg         <= head_valid_next;
       slot_state_reg         <= slot_state_next;
       ar_valid_reg           <= ar_valid_next;
-      if (m_axi_rvalid && forward_ready && !write_full && !tail_held)
+      if (m_axi_rvalid && forward_ready && !write_full_reg && !tail_held)
         read_turn_reg <= !read_turn_reg;
       write_busy_reg            <= write_busy_next;
       write_live_reg            <= write_live_next;
@@ -573,7 +614,14 @@ module bcp_hist #(
       write_address_pointer_reg <= write_address_pointer_next;
       write_data_pointer_reg    <= write_data_pointer_next;
       write_head_reg            <= write_head_next;
+      write_ready_tail_reg      <= write_tail_reg;
+      // full flag found a cycle ahead to keep the tail off the apply path
+      write_full_reg            <= (write_tail_next[WRITE_W] != write_head_next[WRITE_W]) &&
+          (write_tail_next[WRITE_W-1:0] == write_head_next[WRITE_W-1:0]);
       write_settle_reg          <= write_push;
+      slot_holds_tail_reg       <= slot_holds_tail_next;
+      forward_found_reg         <= forward_found_next;
+      forward_slot_reg          <= forward_slot_next;
       lost_reg                  <= lost_next;
       saturated_reg             <= {{(SATURATED_W - TOTAL_W) {1'b0}}, lost_total};
     end

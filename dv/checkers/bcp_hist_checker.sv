@@ -58,7 +58,11 @@ module bcp_hist_checker #(
     input logic [        $clog2(WRITES):0] write_address_pointer,
     input logic [        $clog2(WRITES):0] write_data_pointer,
     input logic                            write_settle,
-    input logic [         `BCP_ADDR_W-4:0] settle_word
+    input logic [         `BCP_ADDR_W-4:0] settle_word,
+    input logic [        $clog2(WRITES):0] write_ready_tail,
+    input logic [               SLOTS-1:0] slot_holds_tail,
+    input logic                            write_full,
+    input logic                            forward_found
 );
 
   localparam int LANES = 4;
@@ -69,9 +73,17 @@ module bcp_hist_checker #(
   localparam int WRITE_W = $clog2(WRITES);
 
   logic [1:0] slot_state[SLOTS];
+  logic [SLOTS-1:0] tail_holders;
+  logic expected_forward_found;
+  logic [$clog2(SLOTS)-1:0] expected_forward_slot;
 
   always_comb
     for (int slot = 0; slot < SLOTS; slot++) slot_state[slot] = slot_state_bits[2*slot+:2];
+
+  always_comb
+    for (int slot = 0; slot < SLOTS; slot++)
+    tail_holders[slot] = slot_state[slot] == SLOT_FORWARD &&
+        slot_source[slot] == write_tail[$clog2(WRITES)-1:0];
 
   logic                    idle_state;
   logic                    duplicate_slot;
@@ -285,6 +297,35 @@ module bcp_hist_checker #(
   write_settle_follows_push :
   assert property (@(posedge clk) disable iff (!rst_n) write_settle == $past(write_push));
 
+  ready_tail_behind_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_ready_tail == write_tail - ($clog2(WRITES) + 1)'(write_settle));
+
+  // the tail holders found a cycle ahead are the forward slots whose source is the tail row
+  tail_holders_current :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_holds_tail == tail_holders);
+
+  // the forward slot found a cycle ahead is the lowest tail holder, or the
+  // lowest forward slot when no slot holds the tail
+  always_comb begin
+    logic [SLOTS-1:0] candidates;
+    candidates = '0;
+    for (int slot = 0; slot < SLOTS; slot++) candidates[slot] = slot_state[slot] == SLOT_FORWARD;
+    if (tail_holders != '0) candidates = tail_holders;
+    expected_forward_found = candidates != '0;
+    expected_forward_slot = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--)
+    if (candidates[slot]) expected_forward_slot = $clog2(SLOTS)'(slot);
+  end
+
+  forward_choice_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      forward_found == expected_forward_found &&
+      (!forward_found || forward_slot == expected_forward_slot));
+
+  write_full_current :
+  assert property (@(posedge clk) disable iff (!rst_n) write_full == (int'(write_level) == WRITES));
+
   superseded_write_followed :
   assert property (@(posedge clk) disable iff (!rst_n) !superseded_alone);
 
@@ -492,7 +533,7 @@ bind bcp_hist bcp_hist_checker #(
     .apply_error          (apply_error),
     .apply_counts         (apply_counts),
     .forward_fire         (forward_fire),
-    .forward_slot         (forward_slot),
+    .forward_slot         (forward_slot_reg),
     .read_fire            (read_fire),
     .apply_word           (apply_word),
     .fifo_push            (fifo_push),
@@ -506,5 +547,9 @@ bind bcp_hist bcp_hist_checker #(
     .write_address_pointer(write_address_pointer_reg),
     .write_data_pointer   (write_data_pointer_reg),
     .write_settle         (write_settle_reg),
-    .settle_word          (settle_word_reg)
+    .settle_word          (settle_word_reg),
+    .write_ready_tail     (write_ready_tail_reg),
+    .slot_holds_tail      (slot_holds_tail_reg),
+    .write_full           (write_full_reg),
+    .forward_found        (forward_found_reg)
 );

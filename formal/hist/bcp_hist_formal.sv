@@ -222,7 +222,7 @@ module bcp_hist_formal (
   assign table_level = dut.write_tail_reg - dut.write_head_reg;
   assign address_level = dut.write_address_pointer_reg - dut.write_head_reg;
   assign data_level = dut.write_data_pointer_reg - dut.write_head_reg;
-  assign ready_level = dut.write_ready_tail - dut.write_head_reg;
+  assign ready_level = dut.write_ready_tail_reg - dut.write_head_reg;
 
   // read queue
   wire [1:0] read_slots;
