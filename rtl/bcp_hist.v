@@ -351,6 +351,9 @@ module bcp_hist #(
   reg  [WRITE_POINTER_W-1:0] write_head_next;
   wire [ WRITES*TABLE_W-1:0] table_rows;
   wire [        TABLE_W-1:0] table_read;
+  reg  [         WRITES-1:0] write_data_select_reg;
+  reg  [         WRITES-1:0] write_data_select_next;
+  reg  [         DATA_W-1:0] write_data_out;
   reg  [         WORD_W-1:0] write_word                 [0:WRITES-1];
   reg  [         DATA_W-1:0] write_data                 [0:WRITES-1];
   reg  [         WRITES-1:0] write_settling;
@@ -525,8 +528,8 @@ module bcp_hist #(
       .wr_en  (write_push),
       .wr_addr(write_tail_index),
       .wr_data({apply_word, apply_data}),
-      .rd_en  (w_valid),
-      .rd_addr(write_data_pointer_reg[WRITE_W-1:0]),
+      .rd_en  (1'b0),
+      .rd_addr({WRITE_W{1'b0}}),
       .rd_data(table_read),
       .rows   (table_rows)
   );
@@ -561,17 +564,31 @@ module bcp_hist #(
     if (w_fire) write_data_pointer_next = write_data_pointer_reg + 1'b1;
   end
 
+  // The W row is decoded a cycle ahead and read from the rows, because the
+  // pointer compare and decode in front of the table read port would take
+  // most of the output's share of the period. The table is ready next cycle
+  // up to this cycle's tail.
+  always @* begin : write_data_read
+    integer entry;
+    write_data_out = {DATA_W{1'b0}};
+    for (entry = 0; entry < WRITES; entry = entry + 1) begin
+      write_data_select_next[entry] = (write_data_pointer_next != write_tail_reg) &&
+          (write_data_pointer_next[WRITE_W-1:0] == entry[WRITE_W-1:0]);
+      if (write_data_select_reg[entry]) write_data_out = write_data_out | write_data[entry];
+    end
+  end
+
   // write errors are counted by the arbiter, and SLVERR and DECERR are alike
   (* maybe_unused *)
   wire [2:0] unused_responses;
 
   assign unused_responses = {m_axi_bresp, m_axi_rresp[0]};
 
-  // the fifo is read through its port and W needs only the data of a row
+  // the fifo is read through its port and the table through its rows
   (* maybe_unused *)
-  wire [FIFO_DEPTH*INCREMENT_W+WORD_W-1:0] unused_rows;
+  wire [FIFO_DEPTH*INCREMENT_W+TABLE_W-1:0] unused_rows;
 
-  assign unused_rows = {fifo_rows, table_read[TABLE_W-1:DATA_W]};
+  assign unused_rows = {fifo_rows, table_read};
 
   // control registers
   always @(posedge clk) begin
@@ -596,6 +613,7 @@ module bcp_hist #(
       slot_holds_tail_reg       <= {SLOTS{1'b0}};
       forward_found_reg         <= 1'b0;
       forward_slot_reg          <= {SLOT_W{1'b0}};
+      write_data_select_reg     <= {WRITES{1'b0}};
       lost_reg                  <= {COUNTS_W{1'b0}};
       saturated_reg             <= {SATURATED_W{1'b0}};
     end else begin
@@ -622,6 +640,7 @@ module bcp_hist #(
       slot_holds_tail_reg       <= slot_holds_tail_next;
       forward_found_reg         <= forward_found_next;
       forward_slot_reg          <= forward_slot_next;
+      write_data_select_reg     <= write_data_select_next;
       lost_reg                  <= lost_next;
       saturated_reg             <= {{(SATURATED_W - TOTAL_W) {1'b0}}, lost_total};
     end
@@ -649,7 +668,7 @@ module bcp_hist #(
   assign m_axi_awvalid = aw_valid;
   assign m_axi_awaddr = {write_word[write_address_pointer_reg[WRITE_W-1:0]], {OFFSET_W{1'b0}}};
   assign m_axi_wvalid = w_valid;
-  assign m_axi_wdata = table_read[DATA_W-1:0];
+  assign m_axi_wdata = write_data_out;
   assign m_axi_bready = 1'b1;
   assign saturated = saturated_reg;
   assign idle = (fifo_count_reg == {FIFO_COUNT_W{1'b0}}) && !head_valid_reg &&

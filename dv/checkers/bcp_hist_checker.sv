@@ -62,7 +62,8 @@ module bcp_hist_checker #(
     input logic [        $clog2(WRITES):0] write_ready_tail,
     input logic [               SLOTS-1:0] slot_holds_tail,
     input logic                            write_full,
-    input logic                            forward_found
+    input logic                            forward_found,
+    input logic [              WRITES-1:0] write_data_select
 );
 
   localparam int LANES = 4;
@@ -323,6 +324,12 @@ module bcp_hist_checker #(
       forward_found == expected_forward_found &&
       (!forward_found || forward_slot == expected_forward_slot));
 
+  // W reads exactly the row at its pointer while W is valid, and never a settling row
+  write_data_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_data_select == (m_axi_wvalid ? WRITES'(1) << write_data_pointer[WRITE_W-1:0] : '0) &&
+      (write_data_select & write_settling) == '0);
+
   write_full_current :
   assert property (@(posedge clk) disable iff (!rst_n) write_full == (int'(write_level) == WRITES));
 
@@ -551,5 +558,6 @@ bind bcp_hist bcp_hist_checker #(
     .write_ready_tail     (write_ready_tail_reg),
     .slot_holds_tail      (slot_holds_tail_reg),
     .write_full           (write_full_reg),
-    .forward_found        (forward_found_reg)
+    .forward_found        (forward_found_reg),
+    .write_data_select    (write_data_select_reg)
 );
