@@ -354,6 +354,9 @@ module bcp_hist #(
   reg  [         WRITES-1:0] write_data_select_reg;
   reg  [         WRITES-1:0] write_data_select_next;
   reg  [         DATA_W-1:0] write_data_out;
+  reg  [         WRITES-1:0] write_address_select_reg;
+  reg  [         WRITES-1:0] write_address_select_next;
+  reg  [         WORD_W-1:0] write_address_out;
   reg  [         WORD_W-1:0] write_word                 [0:WRITES-1];
   reg  [         DATA_W-1:0] write_data                 [0:WRITES-1];
   reg  [         WRITES-1:0] write_settling;
@@ -578,6 +581,18 @@ module bcp_hist #(
     end
   end
 
+  // the AW row likewise, unqualified as before
+  always @* begin : write_address_read
+    integer entry;
+    write_address_out = {WORD_W{1'b0}};
+    for (entry = 0; entry < WRITES; entry = entry + 1) begin
+      write_address_select_next[entry] =
+          (write_address_pointer_next[WRITE_W-1:0] == entry[WRITE_W-1:0]);
+      if (write_address_select_reg[entry])
+        write_address_out = write_address_out | write_word[entry];
+    end
+  end
+
   // write errors are counted by the arbiter, and SLVERR and DECERR are alike
   (* maybe_unused *)
   wire [2:0] unused_responses;
@@ -614,6 +629,7 @@ module bcp_hist #(
       forward_found_reg         <= 1'b0;
       forward_slot_reg          <= {SLOT_W{1'b0}};
       write_data_select_reg     <= {WRITES{1'b0}};
+      write_address_select_reg  <= {{(WRITES - 1) {1'b0}}, 1'b1};
       lost_reg                  <= {COUNTS_W{1'b0}};
       saturated_reg             <= {SATURATED_W{1'b0}};
     end else begin
@@ -641,6 +657,7 @@ module bcp_hist #(
       forward_found_reg         <= forward_found_next;
       forward_slot_reg          <= forward_slot_next;
       write_data_select_reg     <= write_data_select_next;
+      write_address_select_reg  <= write_address_select_next;
       lost_reg                  <= lost_next;
       saturated_reg             <= {{(SATURATED_W - TOTAL_W) {1'b0}}, lost_total};
     end
@@ -666,7 +683,7 @@ module bcp_hist #(
   assign m_axi_araddr = {ar_word_reg, {OFFSET_W{1'b0}}};
   assign m_axi_rready = read_open;
   assign m_axi_awvalid = aw_valid;
-  assign m_axi_awaddr = {write_word[write_address_pointer_reg[WRITE_W-1:0]], {OFFSET_W{1'b0}}};
+  assign m_axi_awaddr = {write_address_out, {OFFSET_W{1'b0}}};
   assign m_axi_wvalid = w_valid;
   assign m_axi_wdata = write_data_out;
   assign m_axi_bready = 1'b1;

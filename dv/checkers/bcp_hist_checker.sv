@@ -63,7 +63,8 @@ module bcp_hist_checker #(
     input logic [               SLOTS-1:0] slot_holds_tail,
     input logic                            write_full,
     input logic                            forward_found,
-    input logic [              WRITES-1:0] write_data_select
+    input logic [              WRITES-1:0] write_data_select,
+    input logic [              WRITES-1:0] write_address_select
 );
 
   localparam int LANES = 4;
@@ -330,6 +331,10 @@ module bcp_hist_checker #(
       write_data_select == (m_axi_wvalid ? WRITES'(1) << write_data_pointer[WRITE_W-1:0] : '0) &&
       (write_data_select & write_settling) == '0);
 
+  write_address_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_address_select == WRITES'(1) << write_address_pointer[WRITE_W-1:0]);
+
   write_full_current :
   assert property (@(posedge clk) disable iff (!rst_n) write_full == (int'(write_level) == WRITES));
 
@@ -559,5 +564,6 @@ bind bcp_hist bcp_hist_checker #(
     .slot_holds_tail      (slot_holds_tail_reg),
     .write_full           (write_full_reg),
     .forward_found        (forward_found_reg),
-    .write_data_select    (write_data_select_reg)
+    .write_data_select    (write_data_select_reg),
+    .write_address_select (write_address_select_reg)
 );
