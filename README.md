@@ -95,20 +95,45 @@ corner and a hold margin of 0.2 ns. `syn/pdn.tcl` joins the macros' VDD!,
 VDDARRAY! and VSS! from Metal4 to Metal5 stripes, and `syn/macro_place.tcl`
 places the macros at the left of the core with their pins facing the cells.
 
-A unit passes when every net is routed, the router reports no DRC violation and
-neither the setup slack at the slow corner nor the hold slack at the fast corner
-is negative.
+Timing in every stage of the flow runs without clock reconvergence pessimism
+removal, which `syn/sta_setup.tcl` turns off through the flow's `PLATFORM_TCL`.
+With it on, OpenSTA carries a separate arrival for each latch of the latch
+register files and for every path behind them. On the placed calibration unit
+of `make pnr UNIT=calib`, loaded in OpenROAD, this took the path count from
+0.20 M to 4.25 M, a full timing update from 2.6 s to 17 s and ten iterations of
+hold repair from 2.6 s to 256 s. The flow applies no derating, so the removal
+credits nothing, and the setup and hold slacks of all 1,906 endpoints of that
+unit were the same either way.
 
-Only the calibration unit has been run (`make pnr UNIT=calib`), on its RTL
-before `m_valid` came from the output register, and its run did not reach the
-final report. After global route its
-worst setup slack at the slow corner was -0.101 ns (the `m_valid` output, from
-the re-sort's rank flops through the release subtraction) and its worst hold
-slack at the fast corner +0.201 ns, with 9,025 cells and 124,194 um2 of
-standard cells. The last iteration of detailed route ended with no violation.
-The placement and routing of this unit of about 9,000 cells took more than two hours,
-most of it in timing repair, so the eight units do not fit in one run of a few
-hours on this machine.
+The list unit keeps its pins off the parts of the die edge that its two macros
+cover (`PLACE_PINS_ARGS` in `syn/config.mk`), because pins under the bottom
+macro made global route fail with overflow.
+
+A unit passes when every net is routed, the router reports no DRC violation and
+no setup or hold slack of either corner is negative. The table of
+`make pnr-report` shows the setup slack of the slow corner and the hold slack
+of the fast corner.
+
+`make pnr UNIT=regs` and `make pnr UNIT=list` were run with `PNR_CORES=2` on a
+machine shared with other layouts and builds. Neither had reached its final
+report when this release was made, so `make pnr-report` has no row for them.
+Both met timing at both corners after global route, timed in OpenROAD on the
+`5_1_grt.odb` checkpoint of the run with the parasitics estimated from the
+global routes.
+
+| Unit | Setup slack, slow (ns) | Hold slack, fast (ns) | Worst setup endpoint | Worst hold endpoint |
+|---|---:|---:|---|---|
+| regs | 0.172 | 0.079 | `list_size[31]` output, from its APB register | `lane_run_state[17]` output, from a run-state copy |
+| list | 0.261 | 0.205 | `list_idle` output, from the `s_valid` input | a flop of the list prefetch buffer, through its own hold mux |
+
+The list unit's detailed route ended its iterations with no violation. The
+register block's was still at 3,024 violations after its third iteration,
+almost all Metal2 spacing and shorts. Placement up to the end of global route
+took 19 minutes for the list unit and 27 minutes for the register block, most
+of it in the router's pin access (11 and 21 minutes). Timing repair took less
+than 20 s in each stage, against 2,421 s in clock tree synthesis and 2,149 s
+after global route in the earlier calibration run with the pessimism removal
+on. The other six units have not been laid out with this configuration.
 
 ## Gate-level checks
 
