@@ -111,6 +111,10 @@ export PLACE_DENSITY = 0.55
 # with overflow under the bottom macro, so they are kept off these spans.
 export PLACE_PINS_ARGS = -exclude bottom:0-765 -exclude top:0-765 -exclude left:0-138 \
 	-exclude left:482-620
+
+# Hold is repaired before detailed route, and the routed wires of the short
+# W ready path took 0.23 ns of the 0.2 ns margin, so this unit repairs to 0.3 ns.
+export HOLD_SLACK_MARGIN = 0.3
 endif
 
 ifeq ($(BCP_UNIT),regs)
