@@ -37,7 +37,11 @@ proc module_cells { library cells } {
   return [list $area $latches]
 }
 
+# the top's own cells, and the wrappers it instantiates directly, are its glue
 set totals [dict create]
+dict set totals top [linsert [module_cells $library [dict get $modules $top]] 0 1]
+set glue {sync2 skid fifo clock_gate}
+
 dict for {cell count} [dict get $modules $top] {
   if { [dict exists $library $cell] } {
     continue
@@ -46,6 +50,12 @@ dict for {cell count} [dict get $modules $top] {
     error "$cell: instance of $top is neither a library cell nor a unit"
   }
   lassign [module_cells $library [dict get $modules $cell]] area latches
+  if { $unit in $glue } {
+    lassign [dict get $totals top] instances sum latch_sum
+    dict set totals top [list $instances [expr { $sum + $count * $area }] \
+      [expr { $latch_sum + $count * $latches }]]
+    continue
+  }
   if { ![dict exists $totals $unit] } {
     dict set totals $unit {0 0.0 0}
   }
@@ -58,5 +68,4 @@ set out [open $work/unit_area.txt w]
 dict for {unit entry} $totals {
   puts $out "unit $unit [join $entry]"
 }
-puts $out "unit top 1 [join [module_cells $library [dict get $modules $top]]]"
 close $out
