@@ -114,9 +114,10 @@ no setup or hold slack of either corner is negative. The table of
 `make pnr-report` shows the setup slack of the slow corner and the hold slack
 of the fast corner.
 
-`make pnr UNIT=regs` and `make pnr UNIT=list` were run with `PNR_CORES=2` on a
-machine shared with other layouts and builds. The list unit reached its final
-report, and `make pnr-report UNIT=list` gives:
+No unit has passed yet. Every run below used `make pnr UNIT=x PNR_CORES=2`,
+with up to nine layouts, a CI run and `make synth` sharing one machine of
+8 cores, so their run times say little about the flow. The list unit reached
+its final report, and `make pnr-report UNIT=list` gives:
 
 | Unit | Cells | Cell area (um2) | Setup slack, slow (ns) | Hold slack, fast (ns) | Router DRC violations | Unrouted nets | Result |
 |---|---:|---:|---:|---:|---:|---:|---|
@@ -125,23 +126,41 @@ report, and `make pnr-report UNIT=list` gives:
 Its worst setup path runs from the `s_valid` input to the `list_idle` output,
 and its one failing hold path from the arbiter's W slice to the
 `s_hist_wready` output, which must hold for 5 % of the period plus the hold
-margin. After global route that path had met its hold check, so the hold
-repair before detailed route left too little margin for the routed wires.
-The register block had not reached its final report. Both units met timing
-at both corners after global route, timed in OpenROAD on the `5_1_grt.odb`
-checkpoint of the run with the parasitics estimated from the global routes.
+margin. After global route that path met its hold check with 0.205 ns, so the
+routed wires took more than the 0.2 ns margin. The list unit now repairs hold
+to 0.3 ns (`syn/config.mk`), and its run with that margin was in detailed
+route when this release was made.
 
-| Unit | Setup slack, slow (ns) | Hold slack, fast (ns) | Worst setup endpoint | Worst hold endpoint |
-|---|---:|---:|---|---|
-| regs | 0.172 | 0.079 | `list_size[31]` output, from its APB register | `lane_run_state[17]` output, from a run-state copy |
-| list | 0.261 | 0.205 | `list_idle` output, from the `s_valid` input | a flop of the list prefetch buffer, through its own hold mux |
+The other runs stopped in detailed route or were still in it. Their worst
+paths after global route, from the `5_global_route.rpt` report of each
+`make pnr UNIT=x` run, timed with the parasitics estimated from the global
+routes, are:
 
-The detailed route of both units ended with no violation. Placement up to the
-end of global route took 19 minutes for the list unit and 27 minutes for the register block, most
-of it in the router's pin access (11 and 21 minutes). Timing repair took less
-than 20 s in each stage, against 2,421 s in clock tree synthesis and 2,149 s
-after global route in the earlier calibration run with the pessimism removal
-on. The other six units have not been laid out with this configuration.
+| Unit | Cells after synthesis | Setup slack, slow (ns) | Worst setup endpoint | Hold slack, fast (ns) | Worst hold endpoint | State of the run |
+|---|---:|---:|---|---:|---|---|
+| ingress | 3,810 | -0.55 | `m_single[51]` output, from the sorter's rank flops | 0.21 | a seed time flop | in detailed route |
+| merge | 22,341 | 0.03 | `s_ready[22]` output, from the `s_valid[23]` input | 0.21 | a node's single flop | stopped after 85 minutes in the first detailed-route iteration |
+| calib | 7,362 | 0.00 | a re-sort latch row | 0.20 | `m_single[6]` output | in detailed route |
+| coinc | 47,394 | 0.00 | a recent-singles latch row | 0.20 | a prompt-side entry flop | in detailed route |
+| lor | 11,259 | 0.00 | a plane-table latch row | 0.17 | `lut_rdata[1]` output | in detailed route |
+| hist | 10,733 | 0.00 | a write-table latch row | 0.21 | a slot count flop | in detailed route |
+| regs | 7,751 | 0.17 | `list_size[31]` output, from its APB register | 0.08 | `lane_run_state[17]` output, from a run-state copy | stopped in its last detailed-route pass |
+
+A latch row shows 0.00 because its input borrows time from the next stage.
+The merge run used the SDC before the `request` and `decided` port groups
+and ran with the pessimism removal on, and the merge RTL has not changed
+since. Every other row is from this release's RTL, SDC and flow settings.
+The ingress
+lane fails setup on its head output, which leaves for the merge leaf in 38 %
+of the period, and it needs an RTL change. The merge's detailed route had
+4,173 violations at 30 % of its first iteration, so its next run needs a
+lower placement density.
+
+Timing repair took less than 20 s in each stage of every run with the
+pessimism removal off, against 2,421 s in clock tree synthesis and 2,149 s
+after global route in the earlier calibration run with it on. Most of the
+time before detailed route now goes to the router's pin access, 11 to 44
+minutes a unit on the loaded machine.
 
 ## Gate-level checks
 
@@ -233,39 +252,39 @@ unit instances, never inside a unit.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Singles lost at 48.8 Mcps, 2.0 M singles, bursts to 4 Mcps a module | none lost at the link buffers, DROPPED 0, one forced sorter release (SORTER_OVERFLOWS 1) | 0 | `make ci` (`stress48`, seed 1) |
-| Histogram increments sustained in the same run | 9.42 M/s of 9.42 M/s offered | 8 M/s | `make ci` (`stress48`, seed 1) |
-| Cycles in which the LOR and histogram path holds an event word of the coincidence unit, same run | 4,496 | 0 | `make ci` (`stress48`, seed 1) |
-| Delayed count, uncorrelated 2.0 M singles at 48.4 Mcps | 135,526 against 135,351 expected, 0.13 % off | within 5 % | `make ci` (`stress48`, seed 1) |
-| Prompt and delayed decisions at a 64 Mcps burst | 60.3 M/s each for 63.7 Mcps offered, 99 singles lost at the link buffers | the offered rate | `make ci` (`stress48`, seed 1) |
+| Singles lost at 48.8 Mcps, 2.0 M singles, bursts to 4 Mcps a module | none lost at the link buffers, DROPPED 0, SORTER_OVERFLOWS 0 | 0 | `make ci` (`stress48`, seed 1) |
+| Histogram increments sustained in the same run | 9.43 M/s of 9.43 M/s offered | 8 M/s | `make ci` (`stress48`, seed 1) |
+| Cycles in which the LOR and histogram path holds an event word of the coincidence unit, same run | 3,304 | 0 | `make ci` (`stress48`, seed 1) |
+| Delayed count, uncorrelated 2.0 M singles at 48.4 Mcps | 135,905 against 135,257 expected, 0.48 % off | within 5 % | `make ci` (`stress48`, seed 1) |
+| Prompt and delayed decisions at a 64 Mcps burst | 60.3 M/s each for 62.5 Mcps offered, 108 singles lost at the link buffers | the offered rate | `make ci` (`stress48`, seed 1) |
 | Coincidence unit alone under TAKE_ALL_GOODS | 1.0000 singles a cycle at MIN_MOD_SEP 6, 0.9992 at MIN_MOD_SEP 1 | 1 | `make ci` (`rate_take_all_fan` and `rate_take_all` of the coincidence bench) |
 | Histogrammer capacity, random words, 40-cycle reads, 30 % backpressure | 12.34 M increments/s | 8 M/s | `make ci` (`throughput` of the histogram bench) |
 | One word incremented back to back, same memory | 22.87 M increments/s | 8 M/s | `make ci` (`hot_word` of the histogram bench) |
-| Standard-cell area of the flat netlist, SRAM macros excluded | 3.86 mm2 in 369,155 cells, of which 1.44 mm2 buffers | 2.0 mm2 | `make synth` |
-| Sum of the units, each mapped flat on its own | 2.80 mm2 | 1.93 mm2 | `make synth` |
+| Standard-cell area of the flat netlist, SRAM macros excluded | 3.85 mm2 in 366,073 cells, of which 1.43 mm2 buffers | 2.0 mm2 | `make synth` |
+| Sum of the units, each mapped flat on its own | 2.75 mm2 | 1.93 mm2 | `make synth` |
 | SRAM macros | 1.07 mm2 in 8 macros | | `make synth` |
-| Worst setup slack, slow corner, before placement | -2.13 ns (histogrammer), -1.22 ns (coincidence), -0.56 ns (ingress), every other unit 0 or above | 0 | `make synth` |
-| Lines of `rtl/` hit by the test list | 879 of 880 (99.9 %) | 90 % | `make ci` (coverage report) |
-| Branches of `rtl/` hit by the test list | 519 of 520 (99.8 %) | 90 % | `make ci` (coverage report) |
+| Worst setup slack, slow corner, before placement | -2.41 ns (histogrammer), -1.23 ns (coincidence), -0.28 ns (calibration), every other unit 0 or above | 0 | `make synth` |
+| Lines of `rtl/` hit by the test list | 917 of 918 (99.9 %) | 90 % | `make ci` (coverage report) |
+| Branches of `rtl/` hit by the test list | 536 of 536 (100 %) | 90 % | `make ci` (coverage report) |
 | Cover bins hit | 36 of 36 | all | `make ci` (coverage report) |
 | Mutants of `dv/mutants/mutants.tsv` killed | 29 of 30, and one waived as proved equivalent by eqy | every row killed or proved equivalent, at most two waived | `make ci` (mutants) |
 
 Per unit, `make synth` gives the areas below, each unit mapped flat on its own
-with the same ABC area script. A lane is the largest item, and its sorter with
-its latch register file takes about 26,600 um2 of it.
+with the same ABC area script. A lane is the largest item, and most of it is
+its sorter with the latch register file.
 
 | Unit | Area | Limit |
 |---|---|---|
-| ingress, 24 lanes | 1.211 mm2 (50,461 um2 a lane) | 0.72 mm2 (30,000 um2 a lane) |
+| ingress, 24 lanes | 1.191 mm2 (49,605 um2 a lane) | 0.72 mm2 (30,000 um2 a lane) |
 | merge | 0.271 mm2 | 0.24 mm2 |
-| calibration | 0.099 mm2 | 0.11 mm2 |
-| coincidence | 0.638 mm2 | 0.29 mm2 |
+| calibration | 0.103 mm2 | 0.11 mm2 |
+| coincidence | 0.602 mm2 | 0.29 mm2 |
 | LOR binning | 0.189 mm2 | 0.18 mm2 |
-| histogrammer | 0.164 mm2 | 0.18 mm2 |
+| histogrammer | 0.167 mm2 | 0.18 mm2 |
 | list writer | 0.053 mm2 | 0.05 mm2 |
 | AXI arbiter | 0.040 mm2 | 0.04 mm2 |
 | registers | 0.111 mm2 | 0.10 mm2 |
-| top glue | 0.025 mm2 | 0.02 mm2 |
+| top glue | 0.026 mm2 | 0.02 mm2 |
 
 `make formal` proves ordering and exactly-once delivery on a 4-input merge by
 k-induction at depth 4, and exactly-once increments with the forwarding and
@@ -281,12 +300,12 @@ without failing it.
 
 | Issue | Detail |
 |---|---|
-| Forced sorter release at 48 Mcps | In the correlated run of `stress48` on seed 1, no single is lost at the link buffers or dropped, but one lane's sorter is forced to release its earliest entry once (SORTER_OVERFLOWS 1), which target (a) counts as a miss. Runs on seeds 101 to 104 with the coincidence unit and histogrammer before their last rework gave 1 or 2 such releases each, and seed 101 lost 4 singles at the link buffers. |
-| Coincidence unit held by the histogram path | In the same run the LOR and histogram path holds an event word of the coincidence unit for 4,496 cycles (target 0), although the increment rate is met. Almost every increment of that run goes to a word of its own, so every one costs a DRAM read, and in the held cycles all 8 slots are waiting for read data, about 45 cycles each. No stall at all would need more reads in flight than the 8 slots allow. |
-| Decision rate at 64 Mcps | At the 64 Mcps burst of `stress48` the block makes 60.3 M prompt and 60.3 M delayed decisions a second for 63.7 Mcps offered, and 99 singles are lost at the link buffers. The coincidence unit alone takes one single a cycle at the scanner's MIN_MOD_SEP of 6, and 0.9992 at MIN_MOD_SEP 1 (`rate_take_all`), where bursts of pairs meet the output's limit of one word a cycle. |
-| Area above target | After two rounds of area work `make synth` gives 3.86 mm2 of standard cells for the flat netlist against 2.0 mm2, of which 1.44 mm2 are buffers that ABC's area script inserts for the wire-load model that the flat design's size selects (500k, about 141 um a net). The best figure, 3.65 mm2, came before the coincidence unit's delay buffer was split into two banks with a six-entry prefetch ring to close its timing, which raised that unit from 0.58 to 0.64 mm2. The work covered latch register files for the sorters, the recent-singles buffer, the plane table, the edge ladder and the histogram FIFO and write table, the rank-ordered sorter, 27-bit merge times, one recent-singles buffer, run-state copies and payload flops without reset. The units sum to 2.80 mm2, and ingress, merge, coincidence, LOR, list, registers and glue are over their limits. |
-| Timing not met before placement | `make synth` reports negative setup slack at the slow corner before placement in three units. In the histogrammer (-2.13 ns) the write-table tail drives the forward search and the slot update (47 stages, fanout 86). In the coincidence unit (-1.22 ns) the delay buffer's head slot feeds the delayed side's window decision and its result mask. Between two neighbouring lanes (-0.56 ns) a lane's rank-0 entry passes their merge leaf's ready into the other lane's rank update. The area script does not size cells for timing, and only the calibration unit has been placed. |
-| Layout incomplete | `make pnr` was run only for the calibration unit, and that run had not reached its final report after more than two hours. After global route its worst setup slack at the slow corner was -0.101 ns, on the `m_valid` output. The SDC charges a unit's own clock insertion delay (about 1 ns at the slow corner) against its output budget without crediting the receiving unit, and the 5 % minimum output delay with the 0.2 ns hold margin makes the flow add hold buffers on registered outputs (287 in this unit). The other seven units have not been laid out. |
+| Forced sorter release at 48 Mcps | Target (a) of `stress48` passes on seed 1 in this release: no single is lost at the link buffers, none is dropped and no sorter is forced to release (SORTER_OVERFLOWS 0). Runs of an earlier release on seeds 101 to 104 gave 1 or 2 forced releases each, and seed 101 lost 4 singles at the link buffers. Those seeds have not been run on this release, so a forced release at 48 Mcps is not ruled out. |
+| Coincidence unit held by the histogram path | In the correlated run of `stress48` on seed 1 the LOR and histogram path holds an event word of the coincidence unit for 3,304 cycles (target 0), although the increment rate is met. Almost every increment of that run goes to a word of its own, so every one costs a DRAM read, and in the held cycles all 8 slots are waiting for read data, about 45 cycles each. No stall at all would need more reads in flight than the 8 slots allow. |
+| Decision rate at 64 Mcps | At the 64 Mcps burst of `stress48` the block makes 60.3 M prompt and 60.3 M delayed decisions a second for 62.5 Mcps offered, and 108 singles are lost at the link buffers. The coincidence unit alone takes one single a cycle at the scanner's MIN_MOD_SEP of 6, and 0.9992 at MIN_MOD_SEP 1 (`rate_take_all`), where bursts of pairs meet the output's limit of one word a cycle. |
+| Area above target | After two rounds of area work `make synth` gives 3.85 mm2 of standard cells for the flat netlist against 2.0 mm2, of which 1.43 mm2 are buffers that ABC's area script inserts for the wire-load model that the flat design's size selects (500k, about 141 um a net). The best figure, 3.65 mm2, came before the coincidence unit's delay buffer was split into two banks with a six-entry prefetch ring to close its timing, which raised that unit from 0.58 to 0.64 mm2. The work covered latch register files for the sorters, the recent-singles buffer, the plane table, the edge ladder and the histogram FIFO and write table, the rank-ordered sorter, 27-bit merge times, one recent-singles buffer, run-state copies and payload flops without reset. The units sum to 2.75 mm2, and ingress, merge, coincidence, LOR, list, registers and glue are over their limits. |
+| Timing not met before placement | `make synth` reports negative setup slack at the slow corner before placement in three units: the histogrammer (-2.41 ns, a registered tail-holder flag with a fanout of 256 into the write table's data), the coincidence unit (-1.23 ns, the delay buffer's head slot into the delayed result queue) and the calibration unit (-0.28 ns, the re-sort's rank update). The flat netlist is timed with the wire-load model that its size selects and the area script sizes no cell for timing. In the unit layouts all three units met setup at the slow corner after global route (see Layout), but none of the three has a final report yet. |
+| Layout incomplete | No unit has passed `make pnr`. The list unit's final report fails hold by 0.021 ns on its `s_hist_wready` output, and its second run, with hold repaired to 0.3 ns, had not finished. After global route the ingress lane fails setup by 0.55 ns on its head output to the merge leaf, which needs an RTL change; every other unit met setup at the slow corner and hold at the fast corner there (the register block with 0.08 ns of hold). The merge, calibration, coincidence, LOR, histogram and register block runs have no final report, and the merge's detailed route needs a lower placement density. The SDC's 5 % minimum output delay with the 0.2 ns hold margin puts hundreds of hold buffers on the registered outputs of each unit. |
 | Gate input in the drain | The gate inputs are held at their level through the drain, so an edge in the drain gives no gate word and does not delay DONE (`gate_toggle_drain`). An input that changed level in the drain shows that change once the drain has ended. If RUN = 1 takes effect within about 3 cycles of DONE, the change can become a gate word at the start of the new run, as the specification allows for edges near the start of a run. The gate unit serves the lowest input first, so an input that toggles every cycle (pulses shorter than the two cycles the specification requires) takes every gate word and the edges of the other inputs merge. The top-level scoreboard expects only edges at least 8 cycles before RUN = 0 takes effect, while the RTL records edges up to 3 cycles before it, so an edge 4 to 8 cycles before RUN = 0 would be reported as an error; no test puts one there. |
 | LIST_HEAD in IDLE | LIST_HEAD keeps its value from reset or from the last run until the next run starts. Writing LIST_TAIL in IDLE therefore compares it with that stale head, so after reset a write of LIST_TAIL = 0x80 with LIST_IRQ_LEVEL = 8 sets the list-level interrupt with no word written. LIST_SIZE can also be lowered in IDLE below the last run's LIST_HEAD, which then reads beyond the ring until the next run starts. Both follow the specification's text, which does not define LIST_HEAD in IDLE. |
 | Testbench gaps | No top-level test checks the round-robin choice between list and histogram writes on the AXI master (it cannot be seen at the ports), a LIST_TAIL write in the cycle the list writer checks its room, an APB read in the cycle its counter counts, a counter wrap, or the reserved bits of RUN. `settings_rand`, `counters_all` and `stress48` do not score SORTER_OVERFLOWS against the model, and `counters_all` checks DELAY_OVERFLOWS only for being non-zero; `sorter_overflow`, `sorter_bursts` and `delay_buffer_full` score both exactly. `settings_rand` and `random_geometry` reach the ends of the register ranges only by chance, and `settings_extremes` and `hist_geometry_edges` set them directly. |
