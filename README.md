@@ -202,12 +202,16 @@ with the first, it checks that these outputs are 0 or 1:
 It prints every output that is X, Z or not low in reset and fails. The same
 testbench runs first on the RTL with the behavioral RAMs.
 
-The results on the netlist of `make synth` of this release (369,155 cells) are:
+`make gl-reset-x` was run on the netlist of `make synth` of this release
+(366,073 cells). `make gl-test` was last run on the netlist of the previous
+release (369,155 cells), before the timing changes of the histogrammer,
+coincidence, sorter and calibration units and the held gate levels, and its
+run on this release's netlist had not finished when the release was made.
 
-| Target | Result | Time on this machine |
-|---|---|---|
-| `make gl-test` | `prompts_rand` seed 11 passed, 38,676 cycles, 2,531 singles and 1,218 list words checked by the scoreboard | about 30 minutes while other builds ran, most of it the C++ compile at -O1, the run 25 s |
-| `make gl-reset-x` | passed on the RTL and on the netlist, 31 outputs low in reset and 32 known in the 16 cycles after it | 1 minute |
+| Target | Netlist | Result | Time on this machine |
+|---|---|---|---|
+| `make gl-test` | previous release | `prompts_rand` seed 11 passed, 38,676 cycles, 2,531 singles and 1,218 list words checked by the scoreboard | about 30 minutes while other builds ran, most of it the C++ compile at -O1, the run 25 s |
+| `make gl-reset-x` | this release | passed on the RTL and on the netlist, 31 outputs low in reset and 32 known in the 16 cycles after it | 2 minutes |
 
 ## Coverage
 
