@@ -313,4 +313,4 @@ without failing it.
 | Gate input in the drain | The gate inputs are held at their level through the drain, so an edge in the drain gives no gate word and does not delay DONE (`gate_toggle_drain`). An input that changed level in the drain shows that change once the drain has ended. If RUN = 1 takes effect within about 3 cycles of DONE, the change can become a gate word at the start of the new run, as the specification allows for edges near the start of a run. The gate unit serves the lowest input first, so an input that toggles every cycle (pulses shorter than the two cycles the specification requires) takes every gate word and the edges of the other inputs merge. The top-level scoreboard expects only edges at least 8 cycles before RUN = 0 takes effect, while the RTL records edges up to 3 cycles before it, so an edge 4 to 8 cycles before RUN = 0 would be reported as an error; no test puts one there. |
 | LIST_HEAD in IDLE | LIST_HEAD keeps its value from reset or from the last run until the next run starts. Writing LIST_TAIL in IDLE therefore compares it with that stale head, so after reset a write of LIST_TAIL = 0x80 with LIST_IRQ_LEVEL = 8 sets the list-level interrupt with no word written. LIST_SIZE can also be lowered in IDLE below the last run's LIST_HEAD, which then reads beyond the ring until the next run starts. Both follow the specification's text, which does not define LIST_HEAD in IDLE. |
 | Testbench gaps | No top-level test checks the round-robin choice between list and histogram writes on the AXI master (it cannot be seen at the ports), a LIST_TAIL write in the cycle the list writer checks its room, an APB read in the cycle its counter counts, a counter wrap, or the reserved bits of RUN. `settings_rand`, `counters_all` and `stress48` do not score SORTER_OVERFLOWS against the model, and `counters_all` checks DELAY_OVERFLOWS only for being non-zero; `sorter_overflow`, `sorter_bursts` and `delay_buffer_full` score both exactly. `settings_rand` and `random_geometry` reach the ends of the register ranges only by chance, and `settings_extremes` and `hist_geometry_edges` set them directly. |
-| CI time | `bash .ci/run` from a clean clone took 49 minutes on this machine while a gate-level build ran beside it: lint, elab and formal about a minute together, the builds and the test list on the coverage build 35.5 minutes (`stress48` alone about 17 minutes), and the mutants 12 minutes. It ended with 142 passed, 0 failed. The aim is 30 minutes. |
+| CI time | `bash .ci/run` from a clean clone took 68 minutes on this machine while up to nine layouts, `make synth` and a gate-level build ran beside it: lint, elab and formal about a minute together, the builds and the test list on the coverage build 42.5 minutes (`stress48` alone about 20 minutes), and the mutants 24 minutes. It ended with 153 passed, 0 failed. The previous release's run took 49 minutes with one gate-level build beside it. The aim is 30 minutes. |
