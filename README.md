@@ -114,22 +114,22 @@ no setup or hold slack of either corner is negative. The table of
 `make pnr-report` shows the setup slack of the slow corner and the hold slack
 of the fast corner.
 
-No unit has passed yet. Every run below used `make pnr UNIT=x PNR_CORES=2`,
-with up to nine layouts, a CI run and `make synth` sharing one machine of
-8 cores, so their run times say little about the flow. The list unit reached
-its final report, and `make pnr-report UNIT=list` gives:
+One unit, the list writer with the AXI arbiter, has passed. Every run below
+used `make pnr UNIT=x PNR_CORES=2`, with up to nine layouts, a CI run and
+`make synth` sharing one machine of 8 cores, so their run times say little
+about the flow. `make pnr-report UNIT=list` gives:
 
 | Unit | Cells | Cell area (um2) | Setup slack, slow (ns) | Hold slack, fast (ns) | Router DRC violations | Unrouted nets | Result |
 |---|---:|---:|---:|---:|---:|---:|---|
-| list | 8,443 | 117,170 | 0.484 | -0.021 | 0 | 0 | fail |
+| list | 9,240 | 130,185 | 0.526 | 0.031 | 0 | 0 | pass |
 
-Its worst setup path runs from the `s_valid` input to the `list_idle` output,
-and its one failing hold path from the arbiter's W slice to the
-`s_hist_wready` output, which must hold for 5 % of the period plus the hold
-margin. After global route that path met its hold check with 0.205 ns, so the
-routed wires took more than the 0.2 ns margin. The list unit now repairs hold
-to 0.3 ns (`syn/config.mk`), and its run with that margin was in detailed
-route when this release was made.
+Its setup slack at the fast corner is 1.152 ns and its hold slack at the slow
+corner 0.295 ns. The first run of this unit, with the hold repaired to the
+common 0.2 ns margin, ended with 8,443 cells, setup 0.484 ns and hold
+-0.021 ns, and failed on the `s_hist_wready` output from the arbiter's W
+slice, which must hold for 5 % of the period plus the margin. That path met
+hold with 0.205 ns after global route, so the routed wires took more than the
+margin, and the unit now repairs hold to 0.3 ns (`syn/config.mk`).
 
 The other runs stopped in detailed route or were still in it. Their worst
 paths after global route, from the `5_global_route.rpt` report of each
@@ -309,7 +309,7 @@ without failing it.
 | Decision rate at 64 Mcps | At the 64 Mcps burst of `stress48` the block makes 60.3 M prompt and 60.3 M delayed decisions a second for 62.5 Mcps offered, and 108 singles are lost at the link buffers. The coincidence unit alone takes one single a cycle at the scanner's MIN_MOD_SEP of 6, and 0.9992 at MIN_MOD_SEP 1 (`rate_take_all`), where bursts of pairs meet the output's limit of one word a cycle. |
 | Area above target | After two rounds of area work `make synth` gives 3.85 mm2 of standard cells for the flat netlist against 2.0 mm2, of which 1.43 mm2 are buffers that ABC's area script inserts for the wire-load model that the flat design's size selects (500k, about 141 um a net). The best figure, 3.65 mm2, came before the coincidence unit's delay buffer was split into two banks with a six-entry prefetch ring to close its timing, which raised that unit from 0.58 to 0.64 mm2. The work covered latch register files for the sorters, the recent-singles buffer, the plane table, the edge ladder and the histogram FIFO and write table, the rank-ordered sorter, 27-bit merge times, one recent-singles buffer, run-state copies and payload flops without reset. The units sum to 2.75 mm2, and ingress, merge, coincidence, LOR, list, registers and glue are over their limits. |
 | Timing not met before placement | `make synth` reports negative setup slack at the slow corner before placement in three units: the histogrammer (-2.41 ns, a registered tail-holder flag with a fanout of 256 into the write table's data), the coincidence unit (-1.23 ns, the delay buffer's head slot into the delayed result queue) and the calibration unit (-0.28 ns, the re-sort's rank update). The flat netlist is timed with the wire-load model that its size selects and the area script sizes no cell for timing. In the unit layouts all three units met setup at the slow corner after global route (see Layout), but none of the three has a final report yet. |
-| Layout incomplete | No unit has passed `make pnr`. The list unit's final report fails hold by 0.021 ns on its `s_hist_wready` output, and its second run, with hold repaired to 0.3 ns, had not finished. After global route the ingress lane fails setup by 0.55 ns on its head output to the merge leaf, which needs an RTL change; every other unit met setup at the slow corner and hold at the fast corner there (the register block with 0.08 ns of hold). The merge, calibration, coincidence, LOR, histogram and register block runs have no final report, and the merge's detailed route needs a lower placement density. The SDC's 5 % minimum output delay with the 0.2 ns hold margin puts hundreds of hold buffers on the registered outputs of each unit. |
+| Layout incomplete | Only the list writer with the AXI arbiter has passed `make pnr`, on its second run. After global route the ingress lane fails setup by 0.55 ns on its head output to the merge leaf, which needs an RTL change; every other unit met setup at the slow corner and hold at the fast corner there (the register block with 0.08 ns of hold). The merge, calibration, coincidence, LOR, histogram and register block runs have no final report, and the merge's detailed route needs a lower placement density. The SDC's 5 % minimum output delay with the 0.2 ns hold margin puts hundreds of hold buffers on the registered outputs of each unit. |
 | Gate input in the drain | The gate inputs are held at their level through the drain, so an edge in the drain gives no gate word and does not delay DONE (`gate_toggle_drain`). An input that changed level in the drain shows that change once the drain has ended. If RUN = 1 takes effect within about 3 cycles of DONE, the change can become a gate word at the start of the new run, as the specification allows for edges near the start of a run. The gate unit serves the lowest input first, so an input that toggles every cycle (pulses shorter than the two cycles the specification requires) takes every gate word and the edges of the other inputs merge. The top-level scoreboard expects only edges at least 8 cycles before RUN = 0 takes effect, while the RTL records edges up to 3 cycles before it, so an edge 4 to 8 cycles before RUN = 0 would be reported as an error; no test puts one there. |
 | LIST_HEAD in IDLE | LIST_HEAD keeps its value from reset or from the last run until the next run starts. Writing LIST_TAIL in IDLE therefore compares it with that stale head, so after reset a write of LIST_TAIL = 0x80 with LIST_IRQ_LEVEL = 8 sets the list-level interrupt with no word written. LIST_SIZE can also be lowered in IDLE below the last run's LIST_HEAD, which then reads beyond the ring until the next run starts. Both follow the specification's text, which does not define LIST_HEAD in IDLE. |
 | Testbench gaps | No top-level test checks the round-robin choice between list and histogram writes on the AXI master (it cannot be seen at the ports), a LIST_TAIL write in the cycle the list writer checks its room, an APB read in the cycle its counter counts, a counter wrap, or the reserved bits of RUN. `settings_rand`, `counters_all` and `stress48` do not score SORTER_OVERFLOWS against the model, and `counters_all` checks DELAY_OVERFLOWS only for being non-zero; `sorter_overflow`, `sorter_bursts` and `delay_buffer_full` score both exactly. `settings_rand` and `random_geometry` reach the ends of the register ranges only by chance, and `settings_extremes` and `hist_geometry_edges` set them directly. |
