@@ -22,8 +22,7 @@ set gated_output_max [expr {0.35 * $clk_period}]
 # fraction of the period that the driving unit may use from the clock edge to
 # its output pin, and the fraction left to the top level between the two pins
 # (the wire, and the top's own gates where the group passes them). The
-# receiving unit has the rest. A driving unit holds its output for at least
-# 5 % of the period after the edge, and the receiving unit relies on no more.
+# receiving unit has the rest.
 #
 #   register    launched from a register of the driving side, only wire
 #               after it (configuration, run state and run clock copies, the
@@ -73,7 +72,15 @@ set cross_unit_budgets {
   axi_request {0.30 0.05}
   axi_ready   {0.70 0.05}
 }
-set cross_unit_min [expr {0.05 * $clk_period}]
+
+# Hold is split the same way, so the two sides add up to what a register to
+# register path between units has. The driving unit guarantees a register
+# output's clock-to-Q at the fast corner after the edge, and the receiving
+# unit relies on no more. The value is the smallest clock-to-Q of
+# sg13g2_dfrbpq_1 in the fast corner Liberty (1.32 V, -40 C), 0.106 ns,
+# rounded down. Only the block's own ports keep the 5 % minimum, because 5 %
+# between units put a delay chain of about 1 ns on every registered output.
+set cross_unit_min 0.10
 
 # port groups of each unit
 set unit_ports {
