@@ -56,11 +56,14 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 endif
 
+# At a placement density of 0.60 the detailed router still had 4,173
+# violations at 30 % of its first iteration, so the merge gets a larger core
+# and a lower density, which leave more tracks between its cells.
 ifeq ($(BCP_UNIT),merge)
 export DESIGN_NAME = bcp_merge
 BCP_SRAM_MACROS =
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 endif
 
 # The two calibration macros are 784 um wide and stack to 963 um, so the die
