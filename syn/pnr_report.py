@@ -54,16 +54,34 @@ def router_violations(path):
     return int(counts[-1])
 
 
+def run_minutes(base):
+    """Wall-clock minutes of make pnr, from the times it writes."""
+    stamps = []
+    for name in ("start_time", "end_time"):
+        path = base / name
+        if not path.is_file():
+            raise ReportError(f"{path} is missing")
+        try:
+            stamps.append(int(path.read_text().split()[0]))
+        except (ValueError, IndexError):
+            raise ReportError(f"{path}: cannot parse a time") from None
+    if stamps[1] < stamps[0]:
+        raise ReportError(f"{base}: end_time is before start_time")
+    return (stamps[1] - stamps[0]) / 60
+
+
 def unit_row(pnr_dir, unit):
     base = pnr_dir / unit
     figures = read_unit_report(base / "reports" / PLATFORM / unit / "base" / "6_unit.rpt")
     violations = router_violations(base / "logs" / PLATFORM / unit / "base" / "5_2_route.log")
     slacks = [figures[(kind, corner)] for kind in ("setup_slack", "hold_slack") for corner in CORNERS]
+    minutes = run_minutes(base)
     passed = violations == 0 and figures["unrouted_nets"] == 0 and min(slacks) >= 0.0
     return (
         f"| {unit} | {figures['cells']:,} | {figures['cell_area']:,.0f} "
         f"| {figures[('setup_slack', 'slow')]:.3f} | {figures[('hold_slack', 'fast')]:.3f} "
-        f"| {violations} | {figures['unrouted_nets']} | {'pass' if passed else 'fail'} |",
+        f"| {violations} | {figures['unrouted_nets']} | {'pass' if passed else 'fail'} "
+        f"| {minutes:.0f} |",
         passed,
     )
 
@@ -85,8 +103,8 @@ def main(argv):
         if not passed:
             failed.append(unit)
     print("| Unit | Cells | Cell area (um2) | Setup slack, slow (ns) | Hold slack, fast (ns) "
-          "| Router DRC violations | Unrouted nets | Result |")
-    print("|---|---:|---:|---:|---:|---:|---:|---|")
+          "| Router DRC violations | Unrouted nets | Result | Run time (min) |")
+    print("|---|---:|---:|---:|---:|---:|---:|---|---:|")
     print("\n".join(rows))
     if failed:
         print(f"pnr report: failing: {' '.join(failed)}", file=sys.stderr)
