@@ -33,8 +33,8 @@ module bcp_merge_node #(
 
   reg                 m_valid_reg;
   reg                 m_valid_next;
-  reg  [SINGLE_W-1:0] m_single_reg;
-  reg  [SINGLE_W-1:0] m_single_next;
+  reg  [TIME_LOW-1:0] m_payload_reg;
+  reg  [TIME_LOW-1:0] m_payload_next;
   reg  [  TIME_W-1:0] m_bound_reg;
   reg  [  TIME_W-1:0] m_bound_next;
   reg                 m_bound_valid_reg;
@@ -53,10 +53,11 @@ module bcp_merge_node #(
   wire                right_go;
   wire                load_enable;
   wire                hold;
+  wire                bound_from_left;
 
-  // A node holding a single always shows that single's time as its bound, so
-  // a side that is a node needs no select for its effective bound. A lane
-  // shows its own bound beside its head.
+  // A node's bound register holds the time of its single, so a side that is
+  // a node needs no select for its effective bound. A lane shows its own
+  // bound beside its head.
   assign left_effective  = (s_left_valid && SIDES_ARE_NODES == 0) ?
       s_left_single[TIME_LOW+:TIME_W] : s_left_bound;
   assign right_effective = (s_right_valid && SIDES_ARE_NODES == 0) ?
@@ -82,39 +83,32 @@ module bcp_merge_node #(
   assign s_right_ready = load_enable & right_go;
   assign hold = m_valid_reg & ~m_ready;
 
-  // output register
+  // A released single is always the earlier side, so the bound taken from the
+  // sides in that cycle is its time.
+  assign bound_from_left = s_right_closed | (~s_left_closed & left_first);
+
+  // payload below the time
   always @* begin
-    m_valid_next  = m_valid_reg;
-    m_single_next = m_single_reg;
+    m_valid_next   = m_valid_reg;
+    m_payload_next = m_payload_reg;
 
     if (load_enable) begin
-      m_valid_next = left_go | right_go;
-      if (left_go) m_single_next = s_left_single;
-      else if (right_go) m_single_next = s_right_single;
+      m_valid_next   = left_go | right_go;
+      m_payload_next = right_go ? s_right_single[TIME_LOW-1:0] : s_left_single[TIME_LOW-1:0];
     end
   end
 
-  // A single is loaded only when it is the earlier side, so the bound loaded
-  // with it is its own time. A held single is never later than the effective
-  // bounds of the sides, so the bound stays while it waits. Both sides closed
-  // and nothing held keeps the last bound, which the parent ignores anyway.
+  // Both sides closed with nothing held keeps the last bound, which the
+  // parent ignores anyway.
   always @* begin
     m_bound_next       = m_bound_reg;
     m_bound_valid_next = m_bound_valid_reg;
 
     if (hold) begin
       m_bound_valid_next = 1'b1;
-    end else if ((~s_left_closed & ~left_present) | (~s_right_closed & ~right_present)) begin
-      m_bound_valid_next = 1'b0;
-    end else if (~s_left_closed & ~s_right_closed) begin
-      m_bound_next       = left_first ? left_effective : right_effective;
-      m_bound_valid_next = 1'b1;
-    end else if (~s_left_closed) begin
-      m_bound_next       = left_effective;
-      m_bound_valid_next = 1'b1;
-    end else if (~s_right_closed) begin
-      m_bound_next       = right_effective;
-      m_bound_valid_next = 1'b1;
+    end else if (~s_left_closed | ~s_right_closed) begin
+      m_bound_next       = bound_from_left ? left_effective : right_effective;
+      m_bound_valid_next = (s_left_closed | left_present) & (s_right_closed | right_present);
     end
   end
 
@@ -135,12 +129,12 @@ module bcp_merge_node #(
   end
 
   always @(posedge clk) begin
-    m_single_reg <= m_single_next;
-    m_bound_reg  <= m_bound_next;
+    m_payload_reg <= m_payload_next;
+    m_bound_reg   <= m_bound_next;
   end
 
   assign m_valid       = m_valid_reg;
-  assign m_single      = m_single_reg;
+  assign m_single      = {m_bound_reg, m_payload_reg};
   assign m_bound       = m_bound_reg;
   assign m_bound_valid = m_bound_valid_reg;
   assign m_closed      = m_closed_reg;
