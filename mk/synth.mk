@@ -9,10 +9,10 @@ flow_make = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Mak
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(1)
 SYNTH_FLOW = $(call flow_make,$(SYNTH_DIR)) NUM_CORES=$(SYNTH_CORES)
 
-# flow variables that syn/map.tcl repeats the mapping from
+# flow variables that syn/map.tcl repeats the mapping from, and the layout units
 MAP_VARS = LIB_FILES DONT_USE_CELLS LATCH_MAP_FILE SCRIPTS_DIR SYNTH_ARGS SYNTH_OPERATIONS_ARGS \
 	ABC_AREA ABC_DRIVER_CELL ABC_LOAD_IN_FF ABC_CLOCK_PERIOD_IN_PS TIEHI_CELL_AND_PORT \
-	TIELO_CELL_AND_PORT SYNTH_INSBUF MIN_BUF_CELL_AND_PORTS SYNTH_MEMORY_MAX_BITS
+	TIELO_CELL_AND_PORT SYNTH_INSBUF MIN_BUF_CELL_AND_PORTS SYNTH_MEMORY_MAX_BITS BCP_LAYOUT_UNITS
 
 .PHONY: synth synth-unit synth-clean flow-check
 flow-check:

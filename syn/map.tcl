@@ -40,22 +40,12 @@ proc read_libraries { vars } {
 }
 
 # Modules with keep_hierarchy set stay apart, everything else is flattened
-proc map_design { vars top constr } {
-  set lib_args [library_args $vars]
-  set dont_use {}
-  foreach cell [dict get $vars DONT_USE_CELLS] {
-    lappend dont_use -dont_use $cell
-  }
+proc map_generic { vars top } {
   set synth_args [dict get $vars SYNTH_ARGS]
   if { [dict exists $vars SYNTH_OPERATIONS_ARGS] && [dict get $vars SYNTH_OPERATIONS_ARGS] ne "" } {
     lappend synth_args {*}[dict get $vars SYNTH_OPERATIONS_ARGS]
   } else {
     lappend synth_args -extra-map [file dirname [dict get $vars SCRIPTS_DIR]]/platforms/common/lcu_kogge_stone.v
-  }
-  if { [dict get $vars ABC_AREA] } {
-    set abc_script [dict get $vars SCRIPTS_DIR]/abc_area.script
-  } else {
-    set abc_script [dict get $vars SCRIPTS_DIR]/abc_speed.script
   }
 
   # coarse and fine
@@ -77,27 +67,143 @@ proc map_design { vars top constr } {
   delete {t:$print}
   opt -purge
 
-  # latches, flops, logic
+  # latches and flops
   techmap -map [dict get $vars LATCH_MAP_FILE]
-  dfflibmap {*}$lib_args {*}$dont_use
+  dfflibmap {*}[library_args $vars] {*}[dont_use_args $vars]
   opt
   setundef -zero
+}
+
+proc dont_use_args { vars } {
+  set args {}
+  foreach cell [dict get $vars DONT_USE_CELLS] {
+    lappend args -dont_use $cell
+  }
+  return $args
+}
+
+# Logic of the selected modules through ABC with the given Liberty files, its
+# output kept in $log
+proc map_logic { vars constr libs selection log } {
+  if { [dict get $vars ABC_AREA] } {
+    set abc_script [dict get $vars SCRIPTS_DIR]/abc_area.script
+  } else {
+    set abc_script [dict get $vars SCRIPTS_DIR]/abc_speed.script
+  }
+  set lib_args {}
+  foreach lib $libs {
+    lappend lib_args -liberty $lib
+  }
   set file [open $constr w]
   puts $file "set_driving_cell [dict get $vars ABC_DRIVER_CELL]"
   puts $file "set_load [dict get $vars ABC_LOAD_IN_FF]"
   close $file
-  abc -script $abc_script {*}$lib_args {*}$dont_use -constr $constr \
-    -D [dict get $vars ABC_CLOCK_PERIOD_IN_PS]
+  tee -q -a $log abc -script $abc_script {*}$lib_args {*}[dont_use_args $vars] -constr $constr \
+    -D [dict get $vars ABC_CLOCK_PERIOD_IN_PS] {*}$selection
+}
+
+# ties and pass-through buffers
+proc map_finish { vars } {
   splitnets
   opt_clean -purge
-
-  # ties and pass-through buffers
   hilomap -singleton -hicell {*}[dict get $vars TIEHI_CELL_AND_PORT] \
     -locell {*}[dict get $vars TIELO_CELL_AND_PORT]
   if { [dict exists $vars SYNTH_INSBUF] && [dict get $vars SYNTH_INSBUF] } {
     insbuf -buf {*}[dict get $vars MIN_BUF_CELL_AND_PORTS]
   }
   check -assert -mapped
+}
+
+# The wire load that ABC used for each module it mapped, from its log
+proc abc_wire_loads { log } {
+  set file [open $log]
+  set text [read $file]
+  close $file
+  set models [dict create]
+  set module ""
+  foreach line [split $text \n] {
+    if { [regexp {Extracting gate netlist of module `\\?([^']+)'} $line -> module] } {
+      dict set models $module ""
+    } elseif { [string match "*nothing to map*" $line] && $module ne "" } {
+      dict set models $module empty
+    } elseif { [regexp {ABC: WireLoad = "([^"]+)"} $line -> model] } {
+      if { $module eq "" } {
+        error "$log: wire load reported outside a module"
+      }
+      dict set models $module $model
+    }
+  }
+  dict for {module model} $models {
+    if { $model eq "" } {
+      error "$log: ABC reported no wire load for $module"
+    }
+  }
+  return $models
+}
+
+# The Liberty file that carries the wire-load selection, the selection's rows
+# as {from to model} and the model of an area, chosen as ABC chooses it
+proc wire_load_table { vars } {
+  foreach lib [dict get $vars LIB_FILES] {
+    set file [open $lib]
+    set text [read $file]
+    close $file
+    if { ![regexp {default_wire_load_selection\s*:\s*"?([A-Za-z0-9_]+)"?\s*;} $text -> selection] } {
+      continue
+    }
+    set pattern "wire_load_selection\\s*\\(\\s*\"?$selection\"?\\s*\\)\\s*\\{(\[^\}\]*)\\}"
+    if { ![regexp $pattern $text -> body] } {
+      error "$lib: wire_load_selection $selection not found"
+    }
+    set rows {}
+    foreach {all from to model} [regexp -all -inline \
+      {wire_load_from_area\s*\(\s*([0-9.eE+-]+)\s*,\s*([0-9.eE+-]+)\s*,\s*"?([A-Za-z0-9_]+)"?\s*\)} $body] {
+      lappend rows [list $from $to $model]
+    }
+    if { [llength $rows] == 0 } {
+      error "$lib: wire_load_selection $selection has no rows"
+    }
+    return [dict create lib $lib rows $rows]
+  }
+  error "no library file has a default_wire_load_selection"
+}
+
+proc wire_load_model { table area } {
+  foreach row [dict get $table rows] {
+    lassign $row from to model
+    if { $area >= $from && $area < $to } {
+      return $model
+    }
+  }
+  return [lindex [dict get $table rows] end 2]
+}
+
+# Run-time copies of the library files in which the selection is replaced by
+# one default model, so ABC uses that model whatever the area it sees
+proc wire_load_libraries { vars table model directory } {
+  set libs {}
+  foreach lib [dict get $vars LIB_FILES] {
+    if { $lib ne [dict get $table lib] } {
+      lappend libs $lib
+      continue
+    }
+    file mkdir $directory/$model
+    set copy $directory/$model/[file tail $lib]
+    set file [open $lib]
+    set text [read $file]
+    close $file
+    if { [regsub {default_wire_load_selection\s*:[^;]*;} $text {} text] != 1 } {
+      error "$lib: default_wire_load_selection not replaced"
+    }
+    if { [regsub {default_wire_load\s*:[^;]*;} $text "default_wire_load : \"$model\";" text] != 1 } {
+      error "$lib: default_wire_load not replaced"
+    }
+    set file [open $copy w]
+    puts -nonewline $file $text
+    close $file
+    lappend libs $copy
+  }
+  return $libs
 }
 
 # Area and kind (flop, latch, clock_gate or logic) of every library cell
@@ -157,4 +263,98 @@ proc stat_modules { path } {
     error "$path: no modules"
   }
   return $modules
+}
+
+# standard-cell area and latch count of one module, instances of units apart
+proc module_cells { library cells } {
+  set area 0.0
+  set latches 0
+  dict for {cell count} $cells {
+    if { ![dict exists $library $cell] || ![string match sg13g2_* $cell] } {
+      continue
+    }
+    set area [expr { $area + $count * [dict get $library $cell area] }]
+    if { [dict get $library $cell kind] eq "latch" } {
+      incr latches $count
+    }
+  }
+  return [list $area $latches]
+}
+
+proc mapped_modules { library json } {
+  tee -q -o $json stat -json
+  set figures [dict create]
+  dict for {module cells} [stat_modules $json] {
+    dict set figures $module [module_cells $library $cells]
+  }
+  return $figures
+}
+
+proc set_area { figures counts modules } {
+  set area 0.0
+  foreach module $modules {
+    set area [expr { $area + [dict get $counts $module] * [lindex [dict get $figures $module] 0] }]
+  }
+  return $area
+}
+
+# Maps the logic of the design that map_generic left, so that each set of
+# modules gets the wire load that the set's own standard-cell area selects.
+# The first pass takes the library's own selection, which ABC makes from the
+# logic it sees, flops excluded. Every later pass fixes each set's model from
+# the area of the pass before, and the mapping ends when no model changes.
+# Returns the models by set, the area and latches by module, and the table.
+proc map_settled { vars prefix sets counts library } {
+  design -save generic
+  set table [wire_load_table $vars]
+  set log ${prefix}_abc.log
+  set constr ${prefix}_abc.constr
+  file delete $log
+  map_logic $vars $constr [dict get $vars LIB_FILES] {} $log
+  map_finish $vars
+  set figures [mapped_modules $library ${prefix}_stat.json]
+
+  set used [dict create]
+  for {set pass 2} {1} {incr pass} {
+    set chosen [dict create]
+    dict for {name modules} $sets {
+      dict set chosen $name [wire_load_model $table [set_area $figures $counts $modules]]
+    }
+    if { $chosen eq $used } {
+      break
+    }
+    if { $pass > 4 } {
+      error "the wire loads did not settle in three passes: $chosen after $used"
+    }
+
+    design -load generic
+    dict for {name modules} $sets {
+      foreach module $modules {
+        rtlil::set_attr -mod -string $module bcp_wire_load [dict get $chosen $name]
+      }
+    }
+    file delete $log
+    foreach model [lsort -unique [dict values $chosen]] {
+      set libs [wire_load_libraries $vars $table $model [file dirname $prefix]/wire_load]
+      map_logic $vars $constr $libs [list A:bcp_wire_load=$model] $log
+    }
+    map_finish $vars
+    set figures [mapped_modules $library ${prefix}_stat.json]
+
+    # ABC must report the model it was given for every module it mapped
+    set reported [abc_wire_loads $log]
+    dict for {name modules} $sets {
+      foreach module $modules {
+        if { ![dict exists $reported $module] } {
+          error "$module: not mapped by ABC in pass $pass"
+        }
+        set model [dict get $reported $module]
+        if { $model ne "empty" && $model ne [dict get $chosen $name] } {
+          error "$module: ABC used wire load \"$model\", not [dict get $chosen $name]"
+        }
+      }
+    }
+    set used $chosen
+  }
+  return [list $used $figures $table]
 }

@@ -44,6 +44,7 @@ set stdcell_count 0
 set stdcell_area 0.0
 set buffer_count 0
 set buffer_area 0.0
+set logic_area 0.0
 set macros [dict create]
 set macro_area [dict create]
 foreach inst [get_cells *] {
@@ -60,6 +61,10 @@ foreach inst [get_cells *] {
       incr buffer_count
       set buffer_area [expr { $buffer_area + $area }]
     }
+    # what ABC maps, without flops, latches, clock gates and ties
+    if { ![regexp {^sg13g2_(dfrbp|sdf|dlh|dll|lgcp|slgcp|tie)} $ref] } {
+      set logic_area [expr { $logic_area + $area }]
+    }
   } else {
     dict lappend macros $ref $inst
     dict set macro_area $ref $area
@@ -67,6 +72,7 @@ foreach inst [get_cells *] {
 }
 puts $figures "stdcells $stdcell_count $stdcell_area"
 puts $figures "buffers $buffer_count $buffer_area"
+puts $figures "logic_area $logic_area"
 dict for {ref insts} $macros {
   puts $figures "macro $ref [llength $insts] [dict get $macro_area $ref]"
 }

@@ -22,6 +22,8 @@ FNR == 1 {
 file == 1 {
   if ($1 == "stdcells" && NF == 3) {
     cells = number($2, "cell count"); stdcell_area = number($3, "standard cell area")
+  } else if ($1 == "logic_area" && NF == 2) {
+    logic_area = number($2, "logic area")
   } else if ($1 == "buffers" && NF == 3) {
     buffers = number($2, "buffer count"); buffer_area = number($3, "buffer area")
   } else if ($1 == "macro" && NF == 4) {
@@ -57,13 +59,23 @@ file == 1 {
 }
 
 file == 2 {
-  if ($1 != "unit" || NF != 5)
+  if ($1 == "wire_load_row" && NF == 4) {
+    rows++
+    row_from[rows] = number($2, "wire load area"); row_to[rows] = number($3, "wire load area")
+    row_model[rows] = $4
+    next
+  }
+  if ($1 != "unit" || NF != 8)
     problem("unparsed unit figure: " $0)
-  if (!($2 in unit_area))
-    unit_name[++units] = $2
+  if ($2 in unit_area)
+    problem("unit " $2 " reported twice")
+  unit_name[++units] = $2
   unit_count[$2] = number($3, "unit instances")
   unit_area[$2] = number($4, "unit area")
   unit_latches[$2] = number($5, "unit latches")
+  unit_layout[$2] = $6
+  unit_model[$2] = $7
+  unit_selecting[$2] = $8
   next
 }
 
@@ -72,6 +84,8 @@ END {
     exit 2
   missing = ""
   if (cells == "") missing = missing " area"
+  if (logic_area == "") missing = missing " logic-area"
+  if (rows == 0) missing = missing " wire-load-table"
   if (buffers == "") missing = missing " buffers"
   if (macros == 0) missing = missing " macros"
   if (!have_worst) missing = missing " worst-slack"
@@ -86,16 +100,71 @@ END {
     limit[order[i]] = field[2 * i]
     if (!(order[i] in unit_area)) missing = missing " unit-" order[i]
   }
-  for (u = 1; u <= units; u++)
+  for (u = 1; u <= units; u++) {
     if (!(unit_name[u] in limit)) missing = missing " limit-" unit_name[u]
+    if (unit_layout[unit_name[u]] != "top" && index(" " layout_units " ", " " unit_layout[unit_name[u]] " ") == 0)
+      missing = missing " layout-of-" unit_name[u]
+  }
+  layouts = split(layout_units, layout, " ")
+  if (layouts == 0) missing = missing " layout-units"
+  for (l = 1; l <= layouts; l++) {
+    found = 0
+    for (u = 1; u <= units; u++)
+      if (unit_layout[unit_name[u]] == layout[l]) found = 1
+    if (!found) missing = missing " layout-" layout[l]
+  }
+  if (!("ingress" in unit_count) || unit_count["ingress"] < 1 || links % unit_count["ingress"] != 0)
+    missing = missing " ingress-instances"
   if (missing != "") {
     printf "synth report: missing figures:%s\n", missing > "/dev/stderr"
     exit 2
   }
 
-  printf "Area, flat netlist\n"
-  printf "  standard cells    %7.3f mm2 %7d cells, target %.2f mm2  %s\n", stdcell_area / 1e6, cells,
-    target, verdict(stdcell_area / 1e6 <= target)
+  flat_model = row_model[rows]
+  for (r = rows; r >= 1; r--)
+    if (logic_area >= row_from[r] && logic_area < row_to[r]) flat_model = row_model[r]
+
+  # report units that share one layout unit, and so one wire load
+  for (i = 1; i <= limited; i++) {
+    name = order[i]
+    if (name != "top")
+      members[unit_layout[name]] = (members[unit_layout[name]] == "") ? name : members[unit_layout[name]] " + " name
+  }
+
+  printf "Area, layout units and glue, each mapped on its own with the wire load that its own\n"
+  printf "standard-cell area selects (the table default_wire_load_selection of the library)\n"
+  printf "  %-22s %9s %8s %10s %6s %8s %-9s %10s\n", "unit", "instances", "mm2", "um2 each", "limit",
+    "latches", "wire load", "from um2"
+  for (i = 1; i <= limited; i++) {
+    name = order[i]
+    label = name
+    if (name == "ingress")
+      label = sprintf("ingress, all %d links", links)
+    else if (name == "top")
+      label = "top glue"
+    unit_total += unit_area[name]
+    from = unit_selecting[name]
+    if (members[unit_layout[name]] ~ / /)
+      from = from " (" members[unit_layout[name]] ")"
+    printf "  %-22s %9d %8.3f %10.0f %6.2f %8d %-9s %10s  %s\n", label, unit_count[name], unit_area[name] / 1e6,
+      unit_area[name] / unit_count[name], limit[name], unit_latches[name], unit_model[name], from,
+      verdict(unit_area[name] / 1e6 <= limit[name])
+  }
+  limit_total = 0
+  for (i = 1; i <= limited; i++)
+    limit_total += limit[order[i]]
+  printf "  %-22s %9s %8.3f %10s %6.2f\n", "sum", "", unit_total / 1e6, "", limit_total
+  per_link = unit_area["ingress"] / links
+  printf "  ingress instance of %d link%s: %.0f um2 against %.0f um2, %.0f um2 a link\n\n",
+    links / unit_count["ingress"], (links / unit_count["ingress"] > 1) ? "s" : "",
+    unit_area["ingress"] / unit_count["ingress"], limit["ingress"] * 1e6 / unit_count["ingress"], per_link
+  printf "Block area, sum of the layout units and glue\n"
+  printf "  standard cells    %7.3f mm2, target %.2f mm2  %s\n\n", unit_total / 1e6, target,
+    verdict(unit_total / 1e6 <= target)
+
+  printf "Area, flat netlist, wire load %s (selected by its %.3f mm2 of logic), not the target figure\n",
+    flat_model, logic_area / 1e6
+  printf "  standard cells    %7.3f mm2 %7d cells\n", stdcell_area / 1e6, cells
   printf "  of which buffers  %7.3f mm2 %7d cells\n\n", buffer_area / 1e6, buffers
 
   printf "SRAM macros, not in the standard-cell area\n"
@@ -105,16 +174,6 @@ END {
     macro_instances += macro_count[m]
   }
   printf "  %-34s %2d  %7.4f mm2\n\n", "total", macro_instances, macro_total / 1e6
-
-  printf "Units, each mapped flat on its own\n"
-  printf "  %-8s %9s %9s %12s %9s %8s\n", "unit", "instances", "mm2", "um2 each", "limit", "latches"
-  for (i = 1; i <= limited; i++) {
-    name = order[i]
-    unit_total += unit_area[name]
-    printf "  %-8s %9d %9.3f %12.0f %9.2f %8d  %s\n", name, unit_count[name], unit_area[name] / 1e6,
-      unit_area[name] / unit_count[name], limit[name], unit_latches[name], verdict(unit_area[name] / 1e6 <= limit[name])
-  }
-  printf "  %-8s %9s %9.3f\n\n", "sum", "", unit_total / 1e6
 
   printf "Timing before placement, slow corner, setup\n"
   printf "  worst slack  %8.3f ns  %s\n", worst, (worst >= 0) ? "met" : "violated"

@@ -12,12 +12,15 @@ read_slang -D SYNTHESIS -D BCP_USE_MACROS --keep-hierarchy --compat=vcs --ignore
   -f $::env(UNIT_FILES) --top $unit
 setattr -unset init
 
-map_design $vars $unit $work/abc.constr
+# mapped with the wire load that the module's own area selects, as make synth
+# maps a layout unit
+set library [library_cells $vars]
+map_generic $vars $unit
+lassign [map_settled $vars $work/unit [dict create $unit [list $unit]] [dict create $unit 1] $library] used
 tee -q -o $work/stat.json stat -json
 write_verilog -noattr $work/$unit.v
 
 # sums by kind, macros apart
-set library [library_cells $vars]
 set count 0
 set area 0.0
 set kinds [dict create flop 0 latch 0 clock_gate 0 logic 0]
@@ -37,8 +40,8 @@ dict for {cell cell_count} [dict get [stat_modules $work/stat.json] $unit] {
 }
 
 set summary [open $work/summary.txt w]
-puts $summary [format "%s, ABC %s script" $unit \
-  [expr { [dict get $vars ABC_AREA] ? "area" : "speed" }]]
+puts $summary [format "%s, ABC %s script, wire load %s" $unit \
+  [expr { [dict get $vars ABC_AREA] ? "area" : "speed" }] [dict get $used $unit]]
 puts $summary [format "  standard cells  %10.1f um2  %6d cells" $area $count]
 puts $summary [format "  flops           %6d" [dict get $kinds flop]]
 puts $summary [format "  latches         %6d" [dict get $kinds latch]]
