@@ -301,60 +301,95 @@ proc set_area { figures counts modules } {
 # Maps the logic of the design that map_generic left, so that each set of
 # modules gets the wire load that the set's own standard-cell area selects.
 # The first pass takes the library's own selection, which ABC makes from the
-# logic it sees, flops excluded. Every later pass fixes each set's model from
-# the area of the pass before, and the mapping ends when no model changes.
-# Returns the models by set, the area and latches by module, and the table.
+# logic it sees, flops excluded. A set whose area selects another model is
+# mapped again from its generic modules with that model, until no model
+# changes. Returns the models by set, the area and latches by module, and the
+# table.
 proc map_settled { vars prefix sets counts library } {
-  design -save generic
   set table [wire_load_table $vars]
   set log ${prefix}_abc.log
   set constr ${prefix}_abc.constr
+
+  # module names hold brackets, so sets are selected by an attribute
+  set index 0
+  set tags [dict create]
+  dict for {name modules} $sets {
+    dict set tags $name set[incr index]
+    foreach module $modules {
+      rtlil::set_attr -mod -string $module bcp_set [dict get $tags $name]
+    }
+  }
+  design -save generic
+
   file delete $log
   map_logic $vars $constr [dict get $vars LIB_FILES] {} $log
   map_finish $vars
   set figures [mapped_modules $library ${prefix}_stat.json]
+  set used [settled_models $sets [abc_wire_loads $log]]
 
-  set used [dict create]
   for {set pass 2} {1} {incr pass} {
-    set chosen [dict create]
+    set changed [dict create]
     dict for {name modules} $sets {
-      dict set chosen $name [wire_load_model $table [set_area $figures $counts $modules]]
+      set model [wire_load_model $table [set_area $figures $counts $modules]]
+      if { [dict get $used $name] ni [list $model empty] } {
+        dict lappend changed $model [dict get $tags $name]
+      }
     }
-    if { $chosen eq $used } {
+    if { [dict size $changed] == 0 } {
       break
     }
     if { $pass > 4 } {
-      error "the wire loads did not settle in three passes: $chosen after $used"
+      error "the wire loads did not settle in three passes: $changed after $used"
     }
 
-    design -load generic
-    dict for {name modules} $sets {
-      foreach module $modules {
-        rtlil::set_attr -mod -string $module bcp_wire_load [dict get $chosen $name]
-      }
-    }
     file delete $log
-    foreach model [lsort -unique [dict values $chosen]] {
+    dict for {model names} $changed {
+      set selection [lmap tag $names { string cat A:bcp_set= $tag }]
+      delete {*}$selection
+      design -copy-from generic {*}$selection
       set libs [wire_load_libraries $vars $table $model [file dirname $prefix]/wire_load]
-      map_logic $vars $constr $libs [list A:bcp_wire_load=$model] $log
+      map_logic $vars $constr $libs $selection $log
     }
     map_finish $vars
     set figures [mapped_modules $library ${prefix}_stat.json]
 
     # ABC must report the model it was given for every module it mapped
-    set reported [abc_wire_loads $log]
-    dict for {name modules} $sets {
-      foreach module $modules {
-        if { ![dict exists $reported $module] } {
-          error "$module: not mapped by ABC in pass $pass"
+    set reported [settled_models $sets [abc_wire_loads $log]]
+    dict for {model names} $changed {
+      dict for {name tag} $tags {
+        if { $tag ni $names } {
+          continue
         }
-        set model [dict get $reported $module]
-        if { $model ne "empty" && $model ne [dict get $chosen $name] } {
-          error "$module: ABC used wire load \"$model\", not [dict get $chosen $name]"
+        if { [dict get $reported $name] ne $model } {
+          error "$name: ABC used wire load \"[dict get $reported $name]\", not $model"
         }
+        dict set used $name $model
       }
     }
-    set used $chosen
   }
   return [list $used $figures $table]
+}
+
+# The one model that ABC reported for the modules of each set. A module that
+# ABC did not report had no logic to map, and a set of such modules only is
+# "empty".
+proc settled_models { sets reported } {
+  set models [dict create]
+  dict for {name modules} $sets {
+    set seen {}
+    foreach module $modules {
+      if { [dict exists $reported $module] && [dict get $reported $module] ne "empty" } {
+        lappend seen [dict get $reported $module]
+      }
+    }
+    set seen [lsort -unique $seen]
+    if { [llength $seen] == 0 } {
+      dict set models $name empty
+    } elseif { [llength $seen] == 1 } {
+      dict set models $name [lindex $seen 0]
+    } else {
+      error "$name: ABC used more than one wire load ($seen)"
+    }
+  }
+  return $models
 }
