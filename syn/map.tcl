@@ -370,9 +370,9 @@ proc map_settled { vars prefix sets counts library } {
   return [list $used $figures $table]
 }
 
-# The one model that ABC reported for the modules of each set. A module that
-# ABC did not report had no logic to map, and a set of such modules only is
-# "empty".
+# The one model that ABC reported for the modules of each set, "mixed" where
+# they differ. A module that ABC did not report had no logic to map, and a
+# set of such modules only is "empty".
 proc settled_models { sets reported } {
   set models [dict create]
   dict for {name modules} $sets {
@@ -388,7 +388,7 @@ proc settled_models { sets reported } {
     } elseif { [llength $seen] == 1 } {
       dict set models $name [lindex $seen 0]
     } else {
-      error "$name: ABC used more than one wire load ($seen)"
+      dict set models $name mixed
     }
   }
   return $models
