@@ -497,6 +497,18 @@ A prompt window can be decided once the stream bound is later than t_o + W, and
 a delayed window once it is later than t_y + D + W. The outcome does not depend
 on when a window is decided.
 
+Rate. The unit holds at most 16 singles that still belong to an undecided
+window or to a pair waiting for the output, and takes a new single only while
+one of these places is free. Windows are decided as the stream bound allows,
+and neither side decides one window for every single it takes. Each side
+looks at two possible openers a cycle, so a single that opens no window of
+that side is passed over in the cycle in which the next window is decided.
+Under TAKE_ALL_GOODS, with a single offered in every cycle, times rising by a
+uniform random step of 0 to 2,048 LSB, W = 262, D = 64 coarse ticks and the
+output never backpressured, the unit takes at least 0.95 singles a cycle at
+MIN_MOD_SEP 1 and at MIN_MOD_SEP 6. When a side falls behind, the input is
+held and no single is lost.
+
 Tokens. The coincidence output is a stream of list words (see below) ordered by
 key. The key of a prompt pair is t_o, of a delayed pair t_y + D, and of a time
 mark its time. Equal keys go mark, then delayed, then prompt. Pairs of one
