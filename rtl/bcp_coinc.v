@@ -48,7 +48,6 @@ module bcp_coinc (
   localparam OFFSET_W = 3;
   localparam NEAR_W = 16;
   localparam DELAY_W = TIME_W + GXTAL_W + ENERGY_W;
-  localparam PROMPT_ENTRY_W = NEAR_W + MOD_W + ENERGY_W + 3;
   localparam DELAYED_ENTRY_W = TIME_W + MOD_W + ENERGY_W + 2;
   localparam SINGLE_TIME_LSB = SINGLE_W - TIME_W;
   localparam [RSB_POINTER_W-1:0] RSB_FULL_COUNT = RSB_DEPTH;
@@ -206,19 +205,18 @@ module bcp_coinc (
   wire                          rsb_read;
   wire [       RSB_INDEX_W-1:0] rsb_read_row;
   wire [          SINGLE_W-1:0] rsb_read_data;
-  (* maybe_unused *)
-  wire [          ENERGY_W-1:0] unused_read_energy;
   wire [SINGLE_W*RSB_DEPTH-1:0] rsb_rows;
-  wire [          SINGLE_W-1:0] rsb_row            [0:RSB_DEPTH-1];
+  wire [          SINGLE_W-1:0] rsb_row           [0:RSB_DEPTH-1];
+  wire [ENERGY_W*RSB_DEPTH-1:0] rsb_energies;
 
   assign rsb_count = write_pointer_reg - free_pointer_reg;
   assign rsb_empty = (rsb_count == {RSB_POINTER_W{1'b0}});
-  assign unused_read_energy = rsb_read_data[`BCP_SINGLE_ENERGY];
 
   genvar row;
   generate
     for (row = 0; row < RSB_DEPTH; row = row + 1) begin : g_row
       assign rsb_row[row] = rsb_rows[row*SINGLE_W+:SINGLE_W];
+      assign rsb_energies[row*ENERGY_W+:ENERGY_W] = rsb_row[row][`BCP_SINGLE_ENERGY];
     end
   endgenerate
 
@@ -341,32 +339,49 @@ module bcp_coinc (
 
   assign search_key = delay_head_valid ? delay_head_key : delay_floor_reg;
 
-  // prompt windows
-  wire [PROMPT_ENTRY_W-1:0] prompt_entry;
-  wire [ RSB_POINTER_W-1:0] prompt_pointer;
-  wire                      prompt_present;
-  wire [        TIME_W-1:0] prompt_time;
-  wire [       GXTAL_W-1:0] prompt_gxtal;
-  wire [      ENERGY_W-1:0] prompt_energy;
-  wire                      prompt_decide;
-  wire [      EXAMINED-1:0] prompt_emit;
-  wire                      prompt_multiple_window;
-  wire                      prompt_truncated_window;
-  wire                      prompt_result_free;
+  // narrow copy of what the window decisions read
+  wire [RSB_DEPTH*NEAR_W-1:0] narrow_times;
+  wire [ RSB_DEPTH*MOD_W-1:0] narrow_modules;
+  wire [       RSB_DEPTH-1:0] narrow_openers;
+  wire [       RSB_DEPTH-1:0] narrow_repeats;
+  wire [       RSB_DEPTH-1:0] narrow_fars;
 
-  assign prompt_entry = {
-    single_time[NEAR_W-1:0],
-    single_gxtal[GXTAL_W-1-:MOD_W],
-    single_energy,
-    prompt_opener,
-    repeat_reg,
-    far_reg
-  };
+  bcp_coinc_narrow #(
+      .DEPTH  (RSB_DEPTH),
+      .INDEX_W(RSB_INDEX_W),
+      .NEAR_W (NEAR_W)
+  ) narrow (
+      .clk         (clk),
+      .write       (take),
+      .write_row   (write_pointer_reg[RSB_INDEX_W-1:0]),
+      .write_time  (single_time[NEAR_W-1:0]),
+      .write_module(single_gxtal[GXTAL_W-1-:MOD_W]),
+      .write_opener(prompt_opener),
+      .write_repeat(repeat_reg),
+      .write_far   (far_reg),
+      .times       (narrow_times),
+      .modules     (narrow_modules),
+      .openers     (narrow_openers),
+      .repeats     (narrow_repeats),
+      .fars        (narrow_fars)
+  );
+
+  // prompt windows
+  wire [RSB_POINTER_W-1:0] prompt_pointer;
+  wire                     prompt_present;
+  wire [       TIME_W-1:0] prompt_time;
+  wire [      GXTAL_W-1:0] prompt_gxtal;
+  wire [     ENERGY_W-1:0] prompt_energy;
+  wire                     prompt_decide;
+  wire [     EXAMINED-1:0] prompt_emit;
+  wire                     prompt_multiple_window;
+  wire                     prompt_truncated_window;
+  wire                     prompt_result_free;
 
   bcp_coinc_prompt #(
       .DEPTH    (RSB_DEPTH),
       .POINTER_W(RSB_POINTER_W),
-      .ENTRY_W  (PROMPT_ENTRY_W)
+      .NEAR_W   (NEAR_W)
   ) prompt_side (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -376,17 +391,24 @@ module bcp_coinc (
       .min_mod_sep  (separation_reg),
       .take         (take),
       .taken_before (taken_before_reg),
-      .new_entry    (prompt_entry),
       .new_time     (single_time),
       .new_gxtal    (single_gxtal),
+      .new_energy   (single_energy),
       .write_pointer(write_pointer_reg),
       .bound_valid  (bound_valid_reg),
       .bound        (bound_reg),
       .closed       (closed_reg),
+      .slot_times   (narrow_times),
+      .slot_modules (narrow_modules),
+      .slot_openers (narrow_openers),
+      .slot_repeats (narrow_repeats),
+      .slot_fars    (narrow_fars),
+      .slot_energies(rsb_energies),
       .buffer_read  (rsb_read),
       .buffer_row   (rsb_read_row),
       .buffer_time  (rsb_read_data[`BCP_SINGLE_TIME]),
       .buffer_gxtal (rsb_read_data[`BCP_SINGLE_GXTAL]),
+      .buffer_energy(rsb_read_data[`BCP_SINGLE_ENERGY]),
       .result_free  (prompt_result_free),
       .pointer      (prompt_pointer),
       .present      (prompt_present),
