@@ -10,11 +10,11 @@ rtl/bcp_ingress.v
 rtl/bcp_merge_node.v
 rtl/bcp_merge.v
 rtl/bcp_calib.v
-rtl/bcp_coinc_richest.v
 rtl/bcp_coinc_window.v
 rtl/bcp_coinc_rotate.v
 rtl/bcp_coinc_examine.v
 rtl/bcp_coinc_narrow.v
+rtl/bcp_coinc_energy.v
 rtl/bcp_coinc_result.v
 rtl/bcp_coinc_delay.v
 rtl/bcp_coinc_gate.v

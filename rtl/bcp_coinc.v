@@ -48,7 +48,6 @@ module bcp_coinc (
   localparam OFFSET_W = 3;
   localparam NEAR_W = 16;
   localparam DELAY_W = TIME_W + GXTAL_W + ENERGY_W;
-  localparam DELAYED_ENTRY_W = TIME_W + MOD_W + ENERGY_W + 2;
   localparam SINGLE_TIME_LSB = SINGLE_W - TIME_W;
   localparam [RSB_POINTER_W-1:0] RSB_FULL_COUNT = RSB_DEPTH;
 
@@ -208,6 +207,7 @@ module bcp_coinc (
   wire [SINGLE_W*RSB_DEPTH-1:0] rsb_rows;
   wire [          SINGLE_W-1:0] rsb_row           [0:RSB_DEPTH-1];
   wire [ENERGY_W*RSB_DEPTH-1:0] rsb_energies;
+  wire [  TIME_W*RSB_DEPTH-1:0] rsb_times;
 
   assign rsb_count = write_pointer_reg - free_pointer_reg;
   assign rsb_empty = (rsb_count == {RSB_POINTER_W{1'b0}});
@@ -217,6 +217,7 @@ module bcp_coinc (
     for (row = 0; row < RSB_DEPTH; row = row + 1) begin : g_row
       assign rsb_row[row] = rsb_rows[row*SINGLE_W+:SINGLE_W];
       assign rsb_energies[row*ENERGY_W+:ENERGY_W] = rsb_row[row][`BCP_SINGLE_ENERGY];
+      assign rsb_times[row*TIME_W+:TIME_W] = rsb_row[row][`BCP_SINGLE_TIME];
     end
   endgenerate
 
@@ -377,103 +378,135 @@ module bcp_coinc (
   wire                     prompt_multiple_window;
   wire                     prompt_truncated_window;
   wire                     prompt_result_free;
+  wire                     prompt_richest_request;
+  wire                     delayed_richest_request;
 
   bcp_coinc_prompt #(
       .DEPTH    (RSB_DEPTH),
       .POINTER_W(RSB_POINTER_W),
       .NEAR_W   (NEAR_W)
   ) prompt_side (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (clear),
-      .policy       (policy_reg),
-      .coinc_win    (window_reg),
-      .min_mod_sep  (separation_reg),
-      .take         (take),
-      .taken_before (taken_before_reg),
-      .new_time     (single_time),
-      .new_gxtal    (single_gxtal),
-      .new_energy   (single_energy),
-      .write_pointer(write_pointer_reg),
-      .bound_valid  (bound_valid_reg),
-      .bound        (bound_reg),
-      .closed       (closed_reg),
-      .slot_times   (narrow_times),
-      .slot_modules (narrow_modules),
-      .slot_openers (narrow_openers),
-      .slot_repeats (narrow_repeats),
-      .slot_fars    (narrow_fars),
-      .slot_energies(rsb_energies),
-      .buffer_read  (rsb_read),
-      .buffer_row   (rsb_read_row),
-      .buffer_time  (rsb_read_data[`BCP_SINGLE_TIME]),
-      .buffer_gxtal (rsb_read_data[`BCP_SINGLE_GXTAL]),
-      .buffer_energy(rsb_read_data[`BCP_SINGLE_ENERGY]),
-      .result_free  (prompt_result_free),
-      .pointer      (prompt_pointer),
-      .present      (prompt_present),
-      .opener_time  (prompt_time),
-      .opener_gxtal (prompt_gxtal),
-      .opener_energy(prompt_energy),
-      .decide       (prompt_decide),
-      .emit_mask    (prompt_emit),
-      .multiple     (prompt_multiple_window),
-      .truncated    (prompt_truncated_window)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .policy         (policy_reg),
+      .coinc_win      (window_reg),
+      .min_mod_sep    (separation_reg),
+      .take           (take),
+      .taken_before   (taken_before_reg),
+      .new_time       (single_time),
+      .new_gxtal      (single_gxtal),
+      .new_energy     (single_energy),
+      .write_pointer  (write_pointer_reg),
+      .bound_valid    (bound_valid_reg),
+      .bound          (bound_reg),
+      .closed         (closed_reg),
+      .slot_times     (narrow_times),
+      .slot_modules   (narrow_modules),
+      .slot_openers   (narrow_openers),
+      .slot_repeats   (narrow_repeats),
+      .slot_fars      (narrow_fars),
+      .buffer_read    (rsb_read),
+      .buffer_row     (rsb_read_row),
+      .buffer_time    (rsb_read_data[`BCP_SINGLE_TIME]),
+      .buffer_gxtal   (rsb_read_data[`BCP_SINGLE_GXTAL]),
+      .buffer_energy  (rsb_read_data[`BCP_SINGLE_ENERGY]),
+      .result_free    (prompt_result_free),
+      .richest_busy   (delayed_richest_request),
+      .pointer        (prompt_pointer),
+      .present        (prompt_present),
+      .opener_time    (prompt_time),
+      .opener_gxtal   (prompt_gxtal),
+      .opener_energy  (prompt_energy),
+      .decide         (prompt_decide),
+      .emit_mask      (prompt_emit),
+      .multiple       (prompt_multiple_window),
+      .truncated      (prompt_truncated_window),
+      .richest_request(prompt_richest_request)
   );
 
   // delayed windows
-  wire [DELAYED_ENTRY_W-1:0] delayed_entry;
-  wire [  RSB_POINTER_W-1:0] delayed_pointer;
-  wire [  RSB_POINTER_W-1:0] search_pointer;
-  wire                       delayed_decide;
-  wire [       EXAMINED-1:0] delayed_emit;
-  wire                       delayed_multiple_window;
-  wire                       delayed_truncated_window;
-  wire                       delayed_result_free;
-  wire                       richest_due;
-  wire [       EXAMINED-1:0] richest_mask;
+  wire [RSB_POINTER_W-1:0] delayed_pointer;
+  wire [RSB_POINTER_W-1:0] search_pointer;
+  wire                     delayed_decide;
+  wire [     EXAMINED-1:0] delayed_emit;
+  wire                     delayed_multiple_window;
+  wire                     delayed_truncated_window;
+  wire                     delayed_result_free;
+  wire                     prompt_richest_fix;
+  wire                     delayed_richest_fix;
+  wire [     EXAMINED-1:0] richest_mask;
 
-  assign delayed_entry = {
-    single_time, single_gxtal[GXTAL_W-1-:MOD_W], single_energy, repeat_reg, far_reg
-  };
+  // time of the newest buffered single, for a row that still settles
+  reg  [       TIME_W-1:0] newest_time_reg;
+
+  always @(posedge clk) begin
+    if (take) newest_time_reg <= single_time;
+  end
 
   bcp_coinc_delayed #(
       .DEPTH    (RSB_DEPTH),
       .POINTER_W(RSB_POINTER_W),
-      .ENTRY_W  (DELAYED_ENTRY_W)
+      .NEAR_W   (NEAR_W)
   ) delayed_side (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (clear),
-      .policy        (policy_reg),
-      .coinc_win     (window_reg),
-      .min_mod_sep   (separation_reg),
-      .take          (take),
-      .new_entry     (delayed_entry),
-      .write_pointer (write_pointer_reg),
-      .bound_valid   (bound_valid_reg),
-      .bound         (bound_reg),
-      .closed        (closed_reg),
-      .head_valid    (delay_head_valid),
-      .head_key      (delay_head_key),
-      .head_module   (delay_head_gxtal[GXTAL_W-1-:MOD_W]),
-      .next_valid    (delay_next_valid),
-      .next_key      (delay_next_key),
-      .delay_empty   (delay_empty),
-      .search_key    (search_key),
-      .result_free   (delayed_result_free),
-      .pointer       (delayed_pointer),
-      .search_pointer(search_pointer),
-      .decide        (delayed_decide),
-      .retire_next   (delay_retire),
-      .emit_mask     (delayed_emit),
-      .multiple      (delayed_multiple_window),
-      .truncated     (delayed_truncated_window),
-      .richest_due   (richest_due),
-      .richest_mask  (richest_mask)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .policy         (policy_reg),
+      .coinc_win      (window_reg),
+      .min_mod_sep    (separation_reg),
+      .take           (take),
+      .taken_before   (taken_before_reg),
+      .new_time       (single_time),
+      .newest_time    (newest_time_reg),
+      .write_pointer  (write_pointer_reg),
+      .bound_valid    (bound_valid_reg),
+      .bound          (bound_reg),
+      .closed         (closed_reg),
+      .slot_times     (narrow_times),
+      .slot_modules   (narrow_modules),
+      .slot_repeats   (narrow_repeats),
+      .slot_fars      (narrow_fars),
+      .slot_full_times(rsb_times),
+      .head_valid     (delay_head_valid),
+      .head_key       (delay_head_key),
+      .head_module    (delay_head_gxtal[GXTAL_W-1-:MOD_W]),
+      .next_valid     (delay_next_valid),
+      .next_key       (delay_next_key),
+      .delay_empty    (delay_empty),
+      .search_key     (search_key),
+      .result_free    (delayed_result_free),
+      .pointer        (delayed_pointer),
+      .search_pointer (search_pointer),
+      .decide         (delayed_decide),
+      .retire_next    (delay_retire),
+      .emit_mask      (delayed_emit),
+      .multiple       (delayed_multiple_window),
+      .truncated      (delayed_truncated_window),
+      .richest_request(delayed_richest_request)
   );
 
   assign delay_pop = {1'b0, delayed_decide} + {1'b0, delay_retire};
+
+  // MAX_ENERGY winner, a cycle after the decision
+  bcp_coinc_energy #(
+      .DEPTH  (RSB_DEPTH),
+      .INDEX_W(RSB_INDEX_W)
+  ) richest (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .slot_energies     (rsb_energies),
+      .prompt_request    (prompt_richest_request),
+      .prompt_first      (prompt_pointer[RSB_INDEX_W-1:0] + 1'b1),
+      .prompt_candidates (prompt_emit),
+      .delayed_request   (delayed_richest_request),
+      .delayed_first     (search_pointer[RSB_INDEX_W-1:0]),
+      .delayed_candidates(delayed_emit),
+      .prompt_fix        (prompt_richest_fix),
+      .delayed_fix       (delayed_richest_fix),
+      .fix_mask          (richest_mask)
+  );
 
   // result queues: opener, base of the examined singles, pairs to emit
   wire                     prompt_result_valid;
@@ -506,8 +539,8 @@ module bcp_coinc (
       .push_key   (prompt_time),
       .push_gxtal (prompt_gxtal),
       .push_energy(prompt_energy),
-      .fix        (1'b0),
-      .fix_mask   ({EXAMINED{1'b0}}),
+      .fix        (prompt_richest_fix),
+      .fix_mask   (richest_mask),
       .take       (prompt_take),
       .free       (prompt_result_free),
       .head_valid (prompt_result_valid),
@@ -532,7 +565,7 @@ module bcp_coinc (
       .push_key   (delay_head_key),
       .push_gxtal (delay_head_gxtal),
       .push_energy(delay_head_energy),
-      .fix        (richest_due),
+      .fix        (delayed_richest_fix),
       .fix_mask   (richest_mask),
       .take       (delayed_take),
       .free       (delayed_result_free),

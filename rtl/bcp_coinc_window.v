@@ -1,15 +1,12 @@
 `include "bcp_defs.vh"
 
-module bcp_coinc_window #(
-    parameter RICHEST = 1
-) (
+module bcp_coinc_window (
     input  [`BCP_POLICY_W-1:0] policy,
     input                      bound_passed,
     input  [              8:0] examined_present,
     input  [              8:0] examined_in_range,
     input  [              7:0] examined_good,
     input  [              7:0] examined_repeat,
-    input  [             95:0] examined_energy,
     output                     complete,
     output [              7:0] emit_mask,
     output                     multiple,
@@ -24,8 +21,6 @@ module bcp_coinc_window #(
   wire [EXAMINED-1:0] beyond;
   wire [EXAMINED-1:0] seen_before;
   wire                several;
-  wire [EXAMINED-1:0] richest;
-  reg  [EXAMINED-1:0] policy_mask;
 
   assign followers = examined_present[EXAMINED-1:0] & examined_in_range[EXAMINED-1:0] &
       ~examined_repeat;
@@ -46,41 +41,14 @@ module bcp_coinc_window #(
     end
   endgenerate
 
-  assign several  = |(followers & seen_before);
+  assign several = |(followers & seen_before);
   assign multiple = several | truncated;
 
-  // With RICHEST at 0 a MAX_ENERGY multiple keeps all its good followers, and
-  // the caller narrows them to the winner a cycle later.
-  generate
-    if (RICHEST) begin : g_richest
-      bcp_coinc_richest tournament (
-          .candidates(good_followers),
-          .energies  (examined_energy),
-          .richest   (richest)
-      );
-    end else begin : g_deferred
-      /* verilator lint_off UNUSEDSIGNAL */
-      (* maybe_unused *)
-      wire unused_energy = ^examined_energy;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign richest = good_followers;
-    end
-  endgenerate
-
-  // policy outcome
-  always @* begin
-    case (policy)
-      `BCP_POLICY_KILL_MULTIPLES: policy_mask = multiple ? {EXAMINED{1'b0}} : good_followers;
-      `BCP_POLICY_MAX_ENERGY:     policy_mask = multiple ? richest : good_followers;
-      default:                    policy_mask = good_followers;
-    endcase
-  end
-
-  assign emit_mask = policy_mask;
-
-  // Pairs to emit are found without the energy tournament, so a decision
-  // that waits for a free result slot does not also wait for the winner.
-  assign emitting = (|good_followers) && !((policy == `BCP_POLICY_KILL_MULTIPLES) && multiple);
+  // KILL_MULTIPLES drops a multiple. A MAX_ENERGY multiple keeps all its
+  // good followers here, and the energy tournament narrows them to the
+  // winner a cycle later.
+  assign emit_mask = ((policy == `BCP_POLICY_KILL_MULTIPLES) && multiple) ? {EXAMINED{1'b0}} :
+      good_followers;
+  assign emitting = |emit_mask;
 
 endmodule

@@ -36,7 +36,18 @@ module bcp_coinc_checker (
     input logic [                 4:0] delayed_result_base,
     input logic [                 3:0] delayed_follower_index,
     input logic [                 3:0] gate_held,
-    input logic                        idle
+    input logic                        idle,
+    input logic                        taken_before,
+    input logic [           16*57-1:0] rsb_rows,
+    input logic [           16*16-1:0] narrow_times,
+    input logic [            16*5-1:0] narrow_modules,
+    input logic [     `BCP_TIME_W-1:0] delayed_pointer_time,
+    input logic                        prompt_push,
+    input logic                        delayed_push,
+    input logic                        prompt_richest_request,
+    input logic                        delayed_richest_request,
+    input logic                        prompt_richest_fix,
+    input logic                        delayed_richest_fix
 );
 
   localparam int TIME_W = `BCP_TIME_W;
@@ -130,6 +141,46 @@ module bcp_coinc_checker (
       write_pointer[3:0]
   ));
 
+  // A row is readable from the second cycle after its write.
+  function automatic logic row_readable(input logic [3:0] row);
+    return !(taken_before && (row == 4'(write_pointer - 5'd1)));
+  endfunction
+
+  function automatic logic row_buffered(input logic [3:0] row);
+    return 5'(5'(row) - free_pointer[3:0]) < rsb_count;
+  endfunction
+
+  // the narrow copy follows the buffered rows
+  for (genvar row = 0; row < 16; row++) begin : g_narrow
+    narrow_matches_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      row_buffered(4'(row)) && row_readable(4'(row)) |->
+        narrow_times[row*16+:16] == rsb_rows[row*57+25+:16] &&
+        narrow_modules[row*5+:5] == rsb_rows[row*57+20+:5])
+    else $error("narrow copy of row %0d differs from the buffer", row);
+  end
+
+  // the delayed side's full time is that of the single at its pointer
+  delayed_time_matches_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delayed_pointer != write_pointer && row_readable(delayed_pointer[3:0]) |->
+      delayed_pointer_time == rsb_rows[32'(delayed_pointer[3:0])*57+25+:TIME_W])
+  else $error("delayed pointer time %08x differs from row %0d", delayed_pointer_time,
+              delayed_pointer[3:0]);
+
+  // one energy tournament, for the window pushed in the cycle before
+  richest_one_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(prompt_richest_request && delayed_richest_request));
+
+  prompt_fix_after_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prompt_richest_fix |-> $past(prompt_push && prompt_richest_request) && !delayed_richest_fix);
+
+  delayed_fix_after_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delayed_richest_fix |-> $past(delayed_push && delayed_richest_request));
+
   // delay buffer
   delay_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) delay_push |-> !delay_full);
@@ -220,5 +271,16 @@ bind bcp_coinc bcp_coinc_checker coinc_checker (
     .delayed_result_base   (delayed_result_base),
     .delayed_follower_index(delayed_follower_index),
     .gate_held             (tokens.gates.held_reg),
-    .idle                  (idle)
+    .idle                  (idle),
+    .taken_before          (taken_before_reg),
+    .rsb_rows              (rsb_rows),
+    .narrow_times          (narrow_times),
+    .narrow_modules        (narrow_modules),
+    .delayed_pointer_time  (delayed_side.pointer_time_reg),
+    .prompt_push           (prompt_decide && |prompt_emit),
+    .delayed_push          (delayed_decide && |delayed_emit),
+    .prompt_richest_request(prompt_richest_request),
+    .delayed_richest_request(delayed_richest_request),
+    .prompt_richest_fix    (prompt_richest_fix),
+    .delayed_richest_fix   (delayed_richest_fix)
 );

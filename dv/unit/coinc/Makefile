@@ -7,7 +7,7 @@ TEST ?= random_take_all
 SEED ?= 1
 
 SOURCES := $(addprefix $(ROOT)/rtl/,bcp_sync2.v bcp_clock_gate.v bcp_fifo.v bcp_ram_2p.v \
-	bcp_latch_rf.v bcp_coinc_richest.v bcp_coinc_window.v bcp_coinc_rotate.v bcp_coinc_examine.v bcp_coinc_narrow.v bcp_coinc_result.v bcp_coinc_delay.v \
+	bcp_latch_rf.v bcp_coinc_window.v bcp_coinc_rotate.v bcp_coinc_examine.v bcp_coinc_narrow.v bcp_coinc_energy.v bcp_coinc_result.v bcp_coinc_delay.v \
 	bcp_coinc_gate.v bcp_coinc_repeat.v bcp_coinc_prompt.v bcp_coinc_delayed.v bcp_coinc_output.v bcp_coinc.v) \
 	$(addprefix $(ROOT)/dv/checkers/,bcp_fifo_checker.sv bcp_ram_2p_checker.sv \
 	bcp_latch_rf_checker.sv bcp_coinc_checker.sv) \

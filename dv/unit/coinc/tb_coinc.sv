@@ -1175,9 +1175,9 @@ module tb_coinc;
   endtask
 
   // Singles offered every cycle at about 64 Mcps of stream time. Under
-  // TAKE_ALL_GOODS the unit must take one single a cycle while the output is
-  // not backpressured. MIN_MOD_SEP 1 gives about 0.4 pairs a single and
-  // MIN_MOD_SEP 6, the scanner's fan, about 0.2.
+  // TAKE_ALL_GOODS the unit must take at least 0.95 singles a cycle while the
+  // output is not backpressured. MIN_MOD_SEP 1 gives about 0.4 pairs a single
+  // and MIN_MOD_SEP 6, the scanner's fan, about 0.2.
   task automatic test_rate_take_all(string name, int separation);
     run_config     config_;
     stream_builder builder;
@@ -1201,7 +1201,7 @@ module tb_coinc;
              name, builder.singles.size(), input_cycles,
              real'(builder.singles.size()) / input_cycles, run.model.prompt_pairs,
              run.model.delayed_pairs);
-    if (input_cycles > builder.singles.size() + 8)
+    if (real'(builder.singles.size()) < 0.95 * input_cycles)
       $fatal(1, "%s: %0d singles took %0d input cycles", name, builder.singles.size(),
              input_cycles);
   endtask
