@@ -501,8 +501,8 @@ Rate. The unit holds at most 16 singles that still belong to an undecided
 window or to a pair waiting for the output, and takes a new single only while
 one of these places is free. Windows are decided as the stream bound allows,
 and neither side decides one window for every single it takes. Each side
-looks at two possible openers a cycle, so a single that opens no window of
-that side is passed over in the cycle in which the next window is decided.
+considers two singles a cycle as the start of its next window, so it can pass
+over one single and decide a window in the same cycle.
 Under TAKE_ALL_GOODS, with a single offered in every cycle, times rising by a
 uniform random step of 0 to 2,048 LSB, W = 262, D = 64 coarse ticks and the
 output never backpressured, the unit takes at least 0.95 singles a cycle at
