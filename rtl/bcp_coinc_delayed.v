@@ -99,6 +99,8 @@ module bcp_coinc_delayed #(
   wire                   next_empty;
 
   assign available = write_pointer - pointer;
+  // The row written in the previous cycle still settles, so it is not
+  // examined yet.
   assign visible = available - {{(POINTER_W - 1) {1'b0}}, taken_before};
   assign start_present[0] = (visible != {POINTER_W{1'b0}});
   assign start_present[1] = (visible > {{(POINTER_W - 2) {1'b0}}, 2'd1});

@@ -68,7 +68,7 @@ module bcp_coinc_examine #(
 
   // Each row is compared where it sits and only the flags are rotated. The
   // 16-bit compare is exact because the rows before the first far flag lie
-  // within nine steps of W of the opener.
+  // within ten steps of W of the window start.
   genvar row;
   generate
     for (row = 0; row < DEPTH; row = row + 1) begin : g_slot

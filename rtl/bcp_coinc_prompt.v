@@ -80,6 +80,8 @@ module bcp_coinc_prompt #(
 
   assign available     = write_pointer - pointer;
   assign fill_offset   = available - {{(POINTER_W - 1) {1'b0}}, advance};
+  // The row written in the previous cycle still settles, so it is not
+  // examined yet.
   assign visible       = available - {{(POINTER_W - 1) {1'b0}}, taken_before};
   assign present       = (visible != {POINTER_W{1'b0}});
   assign is_opener     = slot_openers[pointer[INDEX_W-1:0]];
