@@ -516,24 +516,45 @@ emitted. A mark whose key plus W is at or after that time may or may not be
 emitted, depending on the order in which lanes close. Such marks keep key
 order among the other words, and once one is left out no later one follows.
 
-Gate words. Each ``gate_in`` input passes a two-flop synchronizer. Every edge
-of a synchronized input becomes a gate word with the input number, the new level
-and the 40-bit coarse stream time of the cycle in which the edge was seen. The
-coarse stream time is the coarse part of the stream bound, unwrapped to 40 bits
-from T0. It trails the detectors' clock by the link, sorter and merge latency,
-normally less than 64 coarse ticks, and never leads it. A gate word is written
-ahead of the next pair or mark that leaves the unit, so it stands among the
-words decided around its time, and the testbench checks its position no
-closer than that. Per input, gate words keep edge order. An edge belongs to a
-run by the rule for link transfers. It is recorded when it comes after the
-edge at which RUN = 1 takes effect, up to and including the edge at which
-RUN = 0 takes effect, and ignored otherwise. An edge at ``gate_in`` in the 6
-cycles before either of those edges may be recorded or missed. The inputs are
-held at their level through the drain, so an edge in the drain is seen as an
-edge at its end, and a toggling input does not delay DONE. A recorded edge
-always reaches the list of its own run before DONE is set. An edge seen before
-the stream has a bound is held, one per input, and stamped with the first
-bound. A run in which no link delivers a single or a heartbeat has no
+Gate words. Each ``gate_in`` input passes a two-flop synchronizer. A change of
+an input is sampled at the first rising edge of ``clk`` at which the input has
+its new level, setup time met, so an input that changes between edges c and
+c + 1 is sampled at edge c + 1. With S the edge at which RUN = 1 takes effect
+and E the edge at which RUN = 0 takes effect (see Run control), a change
+sampled at edge n gives a gate word exactly when S < n <= E. This is the rule
+for link transfers, so a change that happens while the run state is RUNNING is
+recorded and no other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change sampled at edge n
+     - Gate word
+   * - n <= S (IDLE, up to and including the edge of RUN = 1)
+     - no
+   * - S + 1 <= n <= E
+     - yes
+   * - n >= E + 1 (DRAINING, and IDLE after the drain)
+     - no
+
+The levels at S are the starting levels of the run and give no word. The
+inputs are held at their level from E + 1 to the end of the drain, so a change
+in the drain gives no word in that run and is taken as part of the starting
+level of the next one. A toggling input therefore never delays DONE, and a
+recorded edge always reaches the list of its own run before DONE is set.
+
+A gate word carries the input number, the new level and the 40-bit coarse
+stream time of the cycle in which the coincidence unit sees the edge, two
+cycles after it is sampled. The coarse stream time is the coarse part of the
+stream bound, unwrapped to 40 bits from T0. It trails the detectors' clock by
+the link, sorter and merge latency, normally less than 64 coarse ticks, and
+never leads it. A gate word is written ahead of the next pair or mark that
+leaves the unit, so it stands among the words decided around its time, and the
+testbench checks its position no closer than that. Per input, gate words keep
+edge order. Held words of different inputs leave in round-robin order, so an
+input that toggles in every cycle cannot keep the others waiting. An edge seen
+before the stream has a bound is held, one per input, and stamped with the
+first bound. A run in which no link delivers a single or a heartbeat has no
 seed and writes no gate word. A pulse shorter than two cycles may be missed,
 and an edge that comes while the previous edge of that input is still held is
 merged into it (the held word takes the new level).
@@ -584,6 +605,15 @@ LIST_SIZE bytes. The writer keeps an issue pointer, the ring offset at which the
 next burst starts. At the start of a run the issue pointer and LIST_HEAD are set
 to LIST_TAIL. The FIFO is emptied in IDLE, so no word of one run reaches the
 ring of the next.
+
+LIST_HEAD changes only in a run. In IDLE it keeps the value at which the last
+run ended (0 after reset), so software can read the last words of a run after
+DONE. Writes of LIST_TAIL, LIST_SIZE and LIST_BASE in IDLE leave it unchanged,
+even when the new ring no longer contains it, and the next run sets it to
+LIST_TAIL. The fill level (LIST_HEAD - LIST_TAIL) mod LIST_SIZE is only
+meaningful during a run and after the DONE of a run that used the same ring,
+and LIST_LEVEL is only raised while RUNNING or DRAINING (see Interrupts), so no
+write in IDLE raises it.
 
 A burst never crosses a 128-byte boundary. Its length is the smaller of the
 words waiting and the beats left to the next 128-byte boundary (at most 16). A
@@ -900,7 +930,7 @@ block is running or draining get PSLVERR and have no effect.
      - LIST_HEAD
      - RO
      - 0
-     - ring offset of the next word to be completed
+     - ring offset of the next word to be completed, kept in IDLE
    * - 0x070
      - LIST_IRQ_LEVEL
      - RW
@@ -1008,8 +1038,9 @@ after it happens, and every event of a run has been counted when DONE is set.
 After a drain, SINGLES_IN = ACCEPTED + REJECTED + DROPPED.
 
 Interrupts. IRQ_STATUS bits are sticky and are cleared by writing one. DONE is
-set when a drain ends. LIST_LEVEL is set in every cycle in which
-(LIST_HEAD - LIST_TAIL) mod LIST_SIZE is at or above a non-zero LIST_IRQ_LEVEL.
+set when a drain ends. LIST_LEVEL is set in every cycle of RUNNING or DRAINING
+in which (LIST_HEAD - LIST_TAIL) mod LIST_SIZE is at or above a non-zero
+LIST_IRQ_LEVEL, and never in IDLE.
 LIST_LOSS is set when a list word is dropped. LINK is set when a lane times out
 or receives a link error word. DROP is set when a lane drops a word. BUS_ERROR
 is set on an AXI error response. ``irq`` is the OR of IRQ_STATUS AND IRQ_EN,
@@ -1076,8 +1107,13 @@ and to the merge, and ``seed_valid`` (a one-cycle pulse) and
 ``seed_coarse[39:0]`` to the coincidence unit. ``seed_coarse`` is valid only
 in the cycle of the ``seed_valid`` pulse. ``run_clock_valid`` falls in the
 second cycle of IDLE and stays low until the cycle after the next seed cycle.
-``bcp_top`` also synchronizes ``gate_in`` and holds the levels while
-draining, and the coincidence unit takes the held levels on its ``gate_in``.
+``bcp_top`` also synchronizes ``gate_in`` and registers the synchronized
+levels once more, at every edge except those from E + 3 to X + 2, where X is
+the edge at which the drain ends, and drives them to the coincidence unit's
+``gate_in``, which is synchronous to ``clk``. The coincidence unit records a
+change of its ``gate_in`` seen in the cycle that starts at edge m when
+S + 3 <= m and its run state is not IDLE. Together these give the rule of Gate
+words at the block's pins.
 
 ``bcp_ingress`` (parameter ``MODULE_ID``): ``clk``, ``rst_n``,
 ``s_axis_tdata[63:0]``, ``s_axis_tuser[7:0]``, ``s_axis_tvalid``,
