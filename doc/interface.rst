@@ -544,7 +544,7 @@ level of the next one. A toggling input therefore never delays DONE, and a
 recorded edge always reaches the list of its own run before DONE is set.
 
 A gate word carries the input number, the new level and the 40-bit coarse
-stream time of the cycle in which the coincidence unit sees the edge, two
+stream time of the cycle in which the coincidence unit sees the edge, four
 cycles after it is sampled. The coarse stream time is the coarse part of the
 stream bound, unwrapped to 40 bits from T0. It trails the detectors' clock by
 the link, sorter and merge latency, normally less than 64 coarse ticks, and
@@ -1110,9 +1110,9 @@ second cycle of IDLE and stays low until the cycle after the next seed cycle.
 ``bcp_top`` also synchronizes ``gate_in`` and registers the synchronized
 levels once more, at every edge except those from E + 3 to X + 2, where X is
 the edge at which the drain ends, and drives them to the coincidence unit's
-``gate_in``, which is synchronous to ``clk``. The coincidence unit records a
-change of its ``gate_in`` seen in the cycle that starts at edge m when
-S + 3 <= m and its run state is not IDLE. Together these give the rule of Gate
+``gate_in``. The coincidence unit passes them through a two-flop synchronizer
+of its own and records a change seen in the cycle that starts at edge m when
+S + 5 <= m and its run state is not IDLE. Together these give the rule of Gate
 words at the block's pins.
 
 ``bcp_ingress`` (parameter ``MODULE_ID``): ``clk``, ``rst_n``,
