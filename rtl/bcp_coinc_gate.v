@@ -20,18 +20,25 @@ module bcp_coinc_gate #(
   localparam WORD_W = `BCP_WORD_W;
   localparam INPUT_W = 2;
   localparam PAD_W = WORD_W - 3 - 1 - INPUT_W - COARSE_W;
+  localparam ARM_W = 3;
+  localparam [ARM_W-1:0] ARM_CYCLES = 3'd5;
 
   wire    [  INPUTS-1:0] level;
   reg     [  INPUTS-1:0] previous_reg;
   wire    [  INPUTS-1:0] edge_seen;
+  wire    [  INPUTS-1:0] edge_taken;
+  reg     [   ARM_W-1:0] arm_count_reg;
+  wire                   armed;
   reg     [  INPUTS-1:0] held_reg;
   reg     [  INPUTS-1:0] held_level_reg;
   reg     [  INPUTS-1:0] held_timed_reg;
-  reg     [COARSE_W-1:0] held_time_reg  [0:INPUTS-1];
+  reg     [COARSE_W-1:0] held_time_reg   [0:INPUTS-1];
+  reg     [ INPUT_W-1:0] first_reg;
   reg     [  INPUTS-1:0] ready;
   reg     [  INPUTS-1:0] chosen;
   reg     [ INPUT_W-1:0] chosen_input;
-  integer                candidate;
+  reg     [ INPUT_W-1:0] candidate_input;
+  integer                offset;
   integer                held_input;
   integer                level_input;
 
@@ -53,18 +60,35 @@ module bcp_coinc_gate #(
 
   assign edge_seen = level ^ previous_reg;
 
-  // lowest ready input first
+  // Edges count from the fifth cycle of a run. In the top a change sampled at
+  // the pins at the edge at which RUN = 1 takes effect arrives here four
+  // cycles later and belongs to the levels the run starts with.
+  always @(posedge clk) begin
+    if (!rst_n || clear) arm_count_reg <= {ARM_W{1'b0}};
+    else if (arm_count_reg != ARM_CYCLES) arm_count_reg <= arm_count_reg + 1'b1;
+  end
+
+  assign armed = (arm_count_reg == ARM_CYCLES);
+  assign edge_taken = edge_seen & {INPUTS{armed}};
+
+  // round robin among the ready inputs
   always @* begin
     ready        = held_reg & held_timed_reg;
     chosen       = {INPUTS{1'b0}};
     chosen_input = {INPUT_W{1'b0}};
-    for (candidate = INPUTS - 1; candidate >= 0; candidate = candidate - 1) begin
-      if (ready[candidate]) begin
-        chosen            = {INPUTS{1'b0}};
-        chosen[candidate] = 1'b1;
-        chosen_input      = candidate[INPUT_W-1:0];
+    for (offset = INPUTS - 1; offset >= 0; offset = offset - 1) begin
+      candidate_input = first_reg + offset[INPUT_W-1:0];
+      if (ready[candidate_input]) begin
+        chosen                  = {INPUTS{1'b0}};
+        chosen[candidate_input] = 1'b1;
+        chosen_input            = candidate_input;
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) first_reg <= {INPUT_W{1'b0}};
+    else if (take) first_reg <= chosen_input + 1'b1;
   end
 
   // held words
@@ -73,7 +97,7 @@ module bcp_coinc_gate #(
       held_reg <= {INPUTS{1'b0}};
     end else begin
       for (held_input = 0; held_input < INPUTS; held_input = held_input + 1) begin
-        if (edge_seen[held_input]) held_reg[held_input] <= 1'b1;
+        if (edge_taken[held_input]) held_reg[held_input] <= 1'b1;
         else if (take && chosen[held_input]) held_reg[held_input] <= 1'b0;
         else if (drop_untimed && !held_timed_reg[held_input]) held_reg[held_input] <= 1'b0;
       end
@@ -84,8 +108,8 @@ module bcp_coinc_gate #(
   // leaves in the same cycle and the edge starts a new one.
   always @(posedge clk) begin
     for (level_input = 0; level_input < INPUTS; level_input = level_input + 1) begin
-      if (edge_seen[level_input]) held_level_reg[level_input] <= level[level_input];
-      if (edge_seen[level_input] && (!held_reg[level_input] || (take && chosen[level_input]))) begin
+      if (edge_taken[level_input]) held_level_reg[level_input] <= level[level_input];
+      if (edge_taken[level_input] && (!held_reg[level_input] || (take && chosen[level_input]))) begin
         held_timed_reg[level_input] <= time_valid;
         held_time_reg[level_input]  <= coarse_time;
       end else if (held_reg[level_input] && !held_timed_reg[level_input] && time_valid) begin
@@ -105,6 +129,6 @@ module bcp_coinc_gate #(
   };
   // An edge counts as pending in the cycle it is seen, before it is held,
   // because the drain could otherwise end with its word on the way to the list.
-  assign pending = (|held_reg) | (|edge_seen);
+  assign pending = (|held_reg) | (|edge_taken);
 
 endmodule

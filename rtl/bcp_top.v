@@ -371,11 +371,17 @@ module bcp_top (
   assign seed_coarse = {seed_high_reg, run_clock_reg[TIME_W-1:FINE_W]};
 
   // gate inputs
-  // The levels are held from the start of the drain, so an edge in the drain
-  // is not recorded and an input that keeps toggling cannot hold off DONE. The
-  // coincidence unit synchronizes them again, which only adds latency.
-  wire [GATES-1:0] gate_level;
-  reg  [GATES-1:0] gate_held_reg;
+  // The levels are held from the third edge after RUN = 0 takes effect to the
+  // second edge after the drain ends. A change sampled at the pins up to the
+  // edge of RUN = 0 still passes, and a change in the drain reaches the
+  // coincidence unit only once it is idle, so a toggling input cannot hold off
+  // DONE. The coincidence unit synchronizes the levels again.
+  localparam GATE_TRAVEL = 4;
+
+  wire [      GATES-1:0] gate_level;
+  reg  [      GATES-1:0] gate_held_reg;
+  reg  [GATE_TRAVEL-1:0] gate_drain_reg;
+  wire                   gate_settled;
 
   bcp_sync2 #(
       .WIDTH(GATES)
@@ -387,9 +393,18 @@ module bcp_top (
   );
 
   always @(posedge clk) begin
-    if (!rst_n) gate_held_reg <= {GATES{1'b0}};
-    else if (run_state != `BCP_STATE_DRAINING) gate_held_reg <= gate_level;
+    if (!rst_n) gate_drain_reg <= {GATE_TRAVEL{1'b0}};
+    else gate_drain_reg <= {gate_drain_reg[GATE_TRAVEL-2:0], run_state == `BCP_STATE_DRAINING};
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) gate_held_reg <= {GATES{1'b0}};
+    else if (!gate_drain_reg[1]) gate_held_reg <= gate_level;
+  end
+
+  // A change sampled in the first four cycles of the drain is still on its way
+  // to the coincidence unit, which cannot yet show it as pending.
+  assign gate_settled = !(run_state == `BCP_STATE_DRAINING && !gate_drain_reg[GATE_TRAVEL-1]);
 
   // coincidence
   bcp_coinc coinc (
@@ -657,7 +672,7 @@ module bcp_top (
       .bus_error_write  (bus_error_write),
       .bus_error_read   (bus_error_read),
       .merge_closed     (root_closed),
-      .coinc_idle       (coinc_idle),
+      .coinc_idle       (coinc_idle & gate_settled),
       .list_idle        (list_idle),
       .hist_idle        (hist_idle),
       .axi_idle         (axi_idle),

@@ -36,6 +36,7 @@ module bcp_coinc_checker (
     input logic [                 4:0] delayed_result_base,
     input logic [                 3:0] delayed_follower_index,
     input logic [                 3:0] gate_held,
+    input logic                        gate_armed,
     input logic                        idle
 );
 
@@ -173,6 +174,21 @@ module bcp_coinc_checker (
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> gate_held == 4'd0 && !m_valid)
   else $error("idle with gate words held on inputs %b", gate_held);
 
+  // A gate word is only held for an edge seen once the run is old enough for
+  // the edge to have been sampled after RUN = 1.
+  logic [3:0] gate_held_last_reg;
+  logic       gate_armed_last_reg;
+
+  always_ff @(posedge clk) begin
+    gate_held_last_reg  <= gate_held;
+    gate_armed_last_reg <= gate_armed;
+  end
+
+  gate_held_when_armed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gate_held & ~gate_held_last_reg) != 4'd0 |-> gate_armed_last_reg)
+  else $error("gate word held on inputs %b before the run had armed the gate unit", gate_held);
+
   // input order
   input_ordered :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -220,5 +236,6 @@ bind bcp_coinc bcp_coinc_checker coinc_checker (
     .delayed_result_base   (delayed_result_base),
     .delayed_follower_index(delayed_follower_index),
     .gate_held             (tokens.gates.held_reg),
+    .gate_armed            (tokens.gates.armed),
     .idle                  (idle)
 );
