@@ -84,6 +84,7 @@ module bcp_regs_run (
   reg                              irq_reg;
   wire [               ADDR_W-1:0] list_fill;
   wire                             list_level_hit;
+  reg                              list_level_armed_reg;
   wire                             bus_error_event;
   wire                             lane_event;
   wire [(LANES+UNITS)*STATE_W-1:0] state_copies;
@@ -169,9 +170,18 @@ module bcp_regs_run (
   end
 
   // list level
+  // The level counts only from the second cycle of a run to the end of the
+  // drain. LIST_HEAD keeps the last run's value in IDLE and takes LIST_TAIL in
+  // the first cycle of a run, so a fill computed outside that span is stale.
+  always @(posedge clk) begin
+    if (!rst_n) list_level_armed_reg <= 1'b0;
+    else list_level_armed_reg <= running_reg | draining_reg;
+  end
+
   assign list_fill = (list_head >= list_tail) ? list_head - list_tail :
       list_head - list_tail + list_size;
-  assign list_level_hit = (list_irq_level != {ADDR_W{1'b0}}) & (list_fill >= list_irq_level);
+  assign list_level_hit = list_level_armed_reg & ~idle_reg &
+      (list_irq_level != {ADDR_W{1'b0}}) & (list_fill >= list_irq_level);
 
   // status and interrupts
   assign bus_error_event = bus_error_write | bus_error_read;

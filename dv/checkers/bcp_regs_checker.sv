@@ -26,6 +26,7 @@ module bcp_regs_checker #(
     input logic                                     run_start,
     input logic                                     done,
     input logic                                     done_irq,
+    input logic                                     list_level,
     input logic [           COUNTERS*COUNTER_W-1:0] counters
 );
 
@@ -91,6 +92,10 @@ module bcp_regs_checker #(
   drain_end_sets_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == DRAINING ##1 state == IDLE |-> done && done_irq);
+
+  // the list level only counts in a run, whatever software writes in IDLE
+  list_level_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) list_level |-> !idle);
 
   // apb
   error_with_ready :
@@ -169,5 +174,6 @@ bind bcp_regs bcp_regs_checker regs_checker (
     .run_start    (run_start),
     .done         (done),
     .done_irq     (irq_status[`BCP_IRQ_DONE]),
+    .list_level   (run.list_level_hit),
     .counters     (counters)
 );
