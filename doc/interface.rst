@@ -765,6 +765,15 @@ count in SATURATED unless a later write of the same word took its data, so with
 write errors too the final bins of the word depend on timing. Delays never subtract in SEPARATE mode. The
 histogram must be cleared by software before a run.
 
+Histogram rate. The histogrammer keeps up to 8 words in read-modify-write and
+queues up to 32 increments ahead of them. With 40-cycle reads and 30 % random
+backpressure on every AXI ready, it takes Poisson traffic of 8 M increments/s
+without holding the coincidence unit. Above its capacity, about 11 M
+increments/s when every increment goes to a word of its own, it holds the LOR
+unit, and an event token then waits at the coincidence output with every token
+behind it. Nothing is lost inside the block, and the wait reaches the links as
+``s_axis_tready`` low.
+
 AXI usage
 ---------
 
