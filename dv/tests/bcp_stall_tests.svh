@@ -186,6 +186,130 @@ class bcp_test_ring_idle_writes extends bcp_release_test;
   endtask
 endclass
 
+// Gate edges swept across the edge at which RUN = 1 takes effect and the one
+// at which RUN = 0 does, one edge a run. A change between edges c and c + 1
+// is sampled at c + 1 and gives a word exactly when S < c + 1 <= E.
+class bcp_test_gate_run_edges extends bcp_release_test;
+  localparam int SPAN = 6;
+  localparam longint unsigned RUN_COARSE_STEP = 64'd1 << 20;
+
+  int unsigned runs;
+  bit          level[4];
+  logic [31:0] tail;
+  bit          seen_start[int];
+  bit          seen_stop[int];
+
+  function new(bcp_env env);
+    super.new(env, "gate_run_edges");
+    cycle_budget = 40_000;
+  endfunction
+
+  function void configure();
+    env.dram.ready_stall_percent = 0;
+    foreach (env.links[i]) env.links[i].heartbeats_on = 0;
+  endfunction
+
+  // two heartbeats a lane seed the run and give the stream a bound
+  function void seed_links(longint unsigned origin);
+    longint unsigned first_coarse;
+    first_coarse = 64'd5_000 + runs * RUN_COARSE_STEP;
+    for (int lane = 0; lane < 2; lane++) begin
+      env.links[lane].add_word(origin + 4, bcp_heartbeat_word(50'(first_coarse << 10)));
+      env.links[lane].add_word(origin + 44, bcp_heartbeat_word(50'((first_coarse + 40) << 10)));
+    end
+  endfunction
+
+  // The input changes 2 ns after an edge near the one at which the write
+  // completes. The level is driven here rather than through the gate driver,
+  // so that the change lands on a chosen edge while the write is in flight.
+  task edge_and_write(int index, int offset, logic [31:0] run_value, output longint unsigned written,
+                      output longint unsigned sampled);
+    @(env.sys.cb);
+    level[index] = !level[index];
+    fork
+      begin
+        env.wait_cycles(8);
+        env.write_expect(BCP_REG_RUN, run_value);
+        written = env.apb.last_cycle;
+      end
+      begin
+        env.wait_cycles(longint'(8 + 3 + offset));
+        #2;
+        env.gate.vif.gate_in[index] = level[index];
+        sampled = bcp_cycle() + 1;
+      end
+    join
+  endtask
+
+  task one_run(int index, bit at_start, int offset);
+    longint unsigned start;
+    longint unsigned stop;
+    longint unsigned sampled;
+    logic [31:0] head;
+    int unsigned count;
+    int unsigned words;
+    bit expected;
+
+    if (at_start) begin
+      edge_and_write(index, offset, 1, start, sampled);
+      seed_links(start);
+      env.wait_cycle(start + 60);
+      env.stop_run();
+      stop = env.apb.last_cycle;
+    end else begin
+      env.start_run();
+      start = env.apb.last_cycle;
+      seed_links(start);
+      env.wait_cycle(start + 50);
+      edge_and_write(index, offset, 0, stop, sampled);
+    end
+    env.wait_done(4_000, 8);
+
+    sb.read(BCP_REG_LIST_HEAD, head);
+    count = ((head - tail + sb.settings.list_size) % sb.settings.list_size) / 8;
+    words = 0;
+    for (int unsigned i = 0; i < count; i++) begin
+      logic [63:0] word;
+      word = env.dram.peek(sb.settings.list_base + (tail + 8 * i) % sb.settings.list_size);
+      if (word[63:61] != 3'b101) continue;
+      if (int'(word[41:40]) != index || word[42] != level[index])
+        bcp_error(name, $sformatf("run %0d: %s from no edge of this run", runs, bcp_word_text(word)));
+      else words++;
+    end
+    tail = head;
+    sb.write(BCP_REG_LIST_TAIL, tail);
+
+    expected = sampled > start && sampled <= stop;
+    if (at_start) seen_start[int'(sampled - start)] = 1;
+    else seen_stop[int'(sampled) - int'(stop)] = 1;
+    if (words != 32'(expected))
+      bcp_error(name, $sformatf("run %0d: edge sampled %0d after RUN = 1 and %0d after RUN = 0 gave %0d gate words, expected %0d",
+                                runs, longint'(sampled - start), longint'(sampled) - longint'(stop),
+                                words, expected));
+    runs++;
+  endtask
+
+  task body();
+    sb.write(BCP_REG_MODULE_EN, 32'h3);
+    sb.write(BCP_REG_LIST_BASE, sb.settings.list_base);
+    sb.write(BCP_REG_LIST_SIZE, sb.settings.list_size);
+    env.dram.clear_regions();
+    env.dram.add_region("list", sb.settings.list_base, sb.settings.list_size);
+    env.enable_links(24'h3);
+    tail = 0;
+
+    for (int offset = -SPAN; offset <= SPAN; offset++) one_run(runs % 4, 1, offset);
+    for (int offset = -SPAN; offset <= SPAN; offset++) one_run(runs % 4, 0, offset);
+
+    // both boundaries and their neighbours must have been hit
+    foreach (seen_start[i]) bcp_info(name, $sformatf("sampled %0d after RUN = 1", i), 2);
+    if (!seen_start.exists(0) || !seen_start.exists(1))
+      bcp_error(name, "the sweep missed the edge at which RUN = 1 takes effect");
+    if (!seen_stop.exists(0) || !seen_stop.exists(1))
+      bcp_error(name, "the sweep missed the edge at which RUN = 0 takes effect");
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_stall_test(string name, bcp_env env);
   case (name)
     "hist_stall_8m": begin
@@ -194,6 +318,10 @@ function automatic bcp_base_test bcp_create_stall_test(string name, bcp_env env)
     end
     "ring_idle_writes": begin
       bcp_test_ring_idle_writes test = new(env);
+      return test;
+    end
+    "gate_run_edges": begin
+      bcp_test_gate_run_edges test = new(env);
       return test;
     end
     default: return null;
