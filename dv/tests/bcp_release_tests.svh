@@ -1229,7 +1229,7 @@ class bcp_test_counters_all extends bcp_release_test;
     random_time_base();
     env.gen.singles_rate = 12.0e6;
     env.gen.multiple_percent = 20;
-    sb.expect_no_overflow = 0;
+    sb.model.model_sorter = 1;
   endfunction
 
   // every counter, again and again; none may fall
@@ -1428,8 +1428,40 @@ class bcp_test_counters_all extends bcp_release_test;
     sb.settings.delay_ofs = 64;
   endtask
 
+  // A train of 140 lone singles 600 LSB apart, all within D of the first, so
+  // that no delayed window can be decided before the train has passed. The
+  // last 12 find the delay buffer full.
+  task delay_phase();
+    bcp_case train;
+    longint unsigned start;
+    train = new("lone openers");
+    train.settings["POLICY"] = "0";
+    train.settings["DELAY_OFS"] = "128";
+    train.settings["COINC_WIN"] = "262";
+    train.settings["MIN_MOD_SEP"] = "6";
+    train.settings["E_LO"] = "0";
+    train.settings["E_HI"] = "4095";
+    start = 64'd5000 << 10;
+    for (int k = 0; k < 140; k++)
+      train.add_single(2 + k / 2, k % 24, 50'(start + 600 * k), (13 * k) % 256, 1000 + k);
+    for (int beat = 0; beat < 4; beat++)
+      for (int lane = 0; lane < BCP_LANES; lane++)
+        train.add_heartbeat(500 + 16 * beat, lane, 50'(start + ((400 + 16 * beat) << 10)));
+    train.stop_offset = 600;
+
+    hist.enabled = 0;
+    sb.model.model_delay_buffer = 1;
+    play_case(train, 0);
+    sb.model.model_delay_buffer = 0;
+    if (sb.model.counter[BCP_CNT_DELAY_OVERFLOWS] != 12)
+      bcp_error(name, $sformatf("model has %0d delay overflows, the train makes 12",
+                                sb.model.counter[BCP_CNT_DELAY_OVERFLOWS]));
+    bcp_info(name, $sformatf("delay phase: DELAY_OVERFLOWS %0d", sb.counter_value[BCP_CNT_DELAY_OVERFLOWS]));
+  endtask
+
   task body();
     scored_phase();
+    delay_phase();
     unscored_phase();
   endtask
 endclass

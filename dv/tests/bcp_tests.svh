@@ -933,7 +933,7 @@ class bcp_test_settings_rand extends bcp_scored_test;
 
   function void configure();
     random_time_base();
-    sb.expect_no_overflow = 0;
+    sb.model.model_sorter = 1;
   endfunction
 
   task body();
