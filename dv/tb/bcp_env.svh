@@ -177,12 +177,13 @@ class bcp_env;
                                  mask));
   endtask
 
-  task start_run();
-    write_expect(BCP_REG_RUN, 32'd1);
+  // bits 31..1 of RUN are reserved, so a test may set them
+  task start_run(logic [31:0] value = 32'd1);
+    write_expect(BCP_REG_RUN, value);
   endtask
 
-  task stop_run();
-    write_expect(BCP_REG_RUN, 32'd0);
+  task stop_run(logic [31:0] value = 32'd0);
+    write_expect(BCP_REG_RUN, value);
   endtask
 
   // polls STATUS until the drain has ended with DONE

@@ -175,7 +175,7 @@ class bcp_scoreboard;
   endtask
 
   // RUN = 1 with software reading the ring alongside
-  task start_run();
+  task start_run(logic [31:0] run_word = 32'd1);
     observed.delete();
     gates.delete();
     unread.delete();
@@ -184,7 +184,7 @@ class bcp_scoreboard;
     max_unread = 0;
     full_seen = 0;
     errors_at_start = env.dram.read_errors + env.dram.write_errors;
-    env.start_run();
+    env.start_run(run_word);
     foreach (holding[lane]) holding[lane] = 0;
     leave_at.delete();
     if (!watching) begin
