@@ -4,6 +4,14 @@ typedef struct {
   bit              level;
 } bcp_gate_edge_t;
 
+// A change logged at cycle c is sampled at edge c + 1, and it gives a gate
+// word when that edge comes after the edge of RUN = 1 (start) and no later
+// than the edge of RUN = 0 (stop).
+function automatic bit bcp_gate_edge_recorded(longint unsigned cycle, longint unsigned start,
+                                              longint unsigned stop);
+  return cycle + 1 > start && cycle + 1 <= stop;
+endfunction
+
 // Gate levels change at chosen cycles, a random part of a period after the
 // rising edge, since the inputs are asynchronous. The log gives the cycle
 // whose rising edge precedes each change.

@@ -69,9 +69,7 @@ class bcp_scoreboard;
   bit check_status_bits = 1;
   bit allow_list_loss = 0;
 
-  // gate edges up to this cycle are expected (0: up to 8 cycles before the
-  // drain), and words of the unchecked inputs are kept aside for the test
-  longint unsigned gate_edge_limit = 0;
+  // words of the unchecked inputs are kept aside for the test
   logic [3:0]      gate_inputs_unchecked = '0;
   logic [63:0]     unchecked_gates[$];
 
@@ -424,9 +422,7 @@ class bcp_scoreboard;
       bcp_gate_edge_t edge_record;
       edge_record = env.gate.edges[i];
       if (gate_inputs_unchecked[edge_record.index]) continue;
-      if (edge_record.cycle > model.start_cycle &&
-          (gate_edge_limit != 0 ? edge_record.cycle <= gate_edge_limit :
-                                  edge_record.cycle + 8 <= model.stop_cycle))
+      if (bcp_gate_edge_recorded(edge_record.cycle, model.start_cycle, model.stop_cycle))
         edges[edge_record.index].push_back(edge_record);
     end
     foreach (seen[i]) seen[i] = 0;

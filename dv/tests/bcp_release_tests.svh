@@ -423,24 +423,41 @@ class bcp_test_gate_drain extends bcp_release_test;
   endtask
 endclass
 
-// One drain per gate edge, the edge swept from 12 cycles before the end of an
-// undisturbed drain to 4 cycles after it. Each run sends two heartbeats on
+// One run per gate edge. The edge is swept over every cycle from 8 before
+// RUN = 1 takes effect to 8 after it, and from 16 before RUN = 0 takes effect
+// to 4 after the end of an undisturbed drain. Each run sends two heartbeats on
 // lanes 0 and 1 at times of its own and toggles its own input, so a word that
-// reaches the ring of this run or a later one shows by its input and its
-// time. None of these edges may give a word, and none may lengthen the drain.
+// reaches the ring of this run or a later one shows by its input and its time.
+// An edge gives exactly one word when the rule of run boundaries says so and
+// none otherwise, and an edge in the drain never lengthens it.
 class bcp_test_gate_drain_sweep extends bcp_release_test;
-  localparam longint unsigned BEFORE_END = 12;
+  localparam int START_BEFORE = 8;
+  localparam int START_AFTER = 8;
+  localparam int STOP_BEFORE = 16;
   localparam longint unsigned AFTER_END = 4;
   localparam longint unsigned RUN_COARSE_STEP = 64'd1 << 20;
+  localparam longint unsigned START_LEAD = 24;
+  localparam longint unsigned STOP_AFTER_START = 55;
+
+  // an APB write called just after edge n completes at edge n + 3
+  localparam longint unsigned WRITE_EDGES = 3;
+
+  typedef enum {
+    EDGE_NONE,
+    EDGE_NEAR_START,
+    EDGE_NEAR_STOP
+  } edge_place_e;
 
   int unsigned runs;
   bit level[4];
   logic [31:0] tail;
   longint unsigned last_done;
+  bit start_offsets[int];
+  bit stop_offsets[int];
 
   function new(bcp_env env);
     super.new(env, "gate_drain_sweep");
-    cycle_budget = 10_000;
+    cycle_budget = 60_000;
   endfunction
 
   // memory without stalls, so that drains without an edge all take as long
@@ -471,47 +488,69 @@ class bcp_test_gate_drain_sweep extends bcp_release_test;
     done_cycle = bcp_cycle() - 2;
   endtask
 
-  // A run with an edge on `index` at `offset` cycles after RUN = 0 took
-  // effect, or none for an offset of 0. The ring is read up to LIST_HEAD
-  // once DONE is set.
-  task drain_once(int index, longint unsigned offset, output longint unsigned length);
+  // A run with an edge on `index` at `offset` cycles from the edge at which
+  // RUN = 1 or RUN = 0 takes effect, or none. The ring is read up to
+  // LIST_HEAD once DONE is set.
+  task drain_once(int index, edge_place_e place, int offset, output longint unsigned length);
     longint unsigned first_coarse;
     longint unsigned origin;
     longint unsigned stop;
+    longint unsigned planned;
     longint unsigned done_cycle;
     longint unsigned edge_cycle;
     logic [31:0] head;
     logic [31:0] head_later;
     int unsigned count;
     int unsigned own;
+    int unsigned expected;
+    int edge_offset;
     bit edge_made;
-    string outcome;
 
     if (runs != 0 && list_beats_since(last_done) != 0)
       bcp_error(name, $sformatf("run %0d: %0d list beats written after DONE of the run before", runs,
                                 list_beats_since(last_done)));
     first_coarse = 64'd5_000 + runs * RUN_COARSE_STEP;
     sb.write(BCP_REG_IRQ_STATUS, 32'h1);
+    edge_made = place != EDGE_NONE;
+    if (edge_made) level[index] = !level[index];
+
+    planned = bcp_cycle() + START_LEAD;
+    if (place == EDGE_NEAR_START)
+      env.gate.set_level(64'(longint'(planned) + offset), index, level[index]);
+    sleep_until(planned - WRITE_EDGES);
     env.start_run();
     origin = env.apb.last_cycle;
+    if (origin != planned)
+      bcp_error(name, $sformatf("run %0d: RUN = 1 took effect at %0d, planned for %0d", runs, origin, planned));
     for (int lane = 0; lane < 2; lane++) begin
       env.links[lane].add_word(origin + 4, bcp_heartbeat_word(50'(first_coarse << 10)));
       env.links[lane].add_word(origin + 44, bcp_heartbeat_word(50'((first_coarse + 40) << 10)));
     end
-    sleep_until(origin + 52);
+    planned = origin + STOP_AFTER_START;
+    if (place == EDGE_NEAR_STOP)
+      env.gate.set_level(64'(longint'(planned) + offset), index, level[index]);
+    sleep_until(planned - WRITE_EDGES);
     env.stop_run();
     stop = env.apb.last_cycle;
+    if (stop != planned)
+      bcp_error(name, $sformatf("run %0d: RUN = 0 took effect at %0d, planned for %0d", runs, stop, planned));
 
-    edge_made = offset != 0;
-    if (edge_made) begin
-      level[index] = !level[index];
-      env.gate.set_level(stop + offset, index, level[index]);
-    end
     wait_done_irq(done_cycle);
     length = done_cycle - stop;
+    edge_cycle = 0;
+    expected = 0;
+    edge_offset = 0;
     if (edge_made) begin
-      sleep_until(stop + offset + 8);
+      if (place == EDGE_NEAR_STOP) sleep_until(64'(longint'(stop) + offset + 8));
       edge_cycle = env.gate.edges[env.gate.edges.size() - 1].cycle;
+      expected = bcp_gate_edge_recorded(edge_cycle, origin, stop) ? 1 : 0;
+      if (place == EDGE_NEAR_START) begin
+        edge_offset = int'(longint'(edge_cycle) - longint'(origin));
+        start_offsets[edge_offset] = 1;
+      end else begin
+        edge_offset = int'(longint'(edge_cycle) - longint'(stop));
+        stop_offsets[edge_offset] = 1;
+      end
     end
     env.wait_cycles(8);
 
@@ -524,8 +563,9 @@ class bcp_test_gate_drain_sweep extends bcp_release_test;
       longint unsigned word_coarse;
       bit in_run;
       word = env.dram.peek(sb.settings.list_base + (tail + 8 * i) % sb.settings.list_size);
+      // the calibrated stream bound lies 512 LSB below the heartbeats
       word_coarse = word[39:0];
-      in_run = word_coarse >= first_coarse && word_coarse <= first_coarse + 40;
+      in_run = word_coarse + 1 >= first_coarse && word_coarse <= first_coarse + 40;
       case (word[63:61])
         3'b100: begin
           if (!in_run) bcp_error(name, $sformatf("run %0d: %s is not a mark of this run", runs,
@@ -555,23 +595,26 @@ class bcp_test_gate_drain_sweep extends bcp_release_test;
                                 list_beats_since(done_cycle)));
     last_done = done_cycle;
 
-    // edges in the drain and in IDLE give no word
     if (edge_made) begin
-      if (own != 0)
-        bcp_error(name, $sformatf("run %0d: gate word for the edge %0d cycles after RUN = 0", runs,
-                                  edge_cycle - stop));
-      outcome = own != 0 ? "recorded" : "missed";
-      bcp_info(name, $sformatf("run %0d: edge on input %0d at %0d cycles after RUN = 0, DONE %0d cycles after the edge, drain %0d cycles, %s",
-                               runs, index, edge_cycle - stop, longint'(done_cycle - edge_cycle),
-                               length, outcome));
+      if (own != expected)
+        bcp_error(name, $sformatf("run %0d: %0d gate words for the edge %0d cycles from RUN = %0d, %0d expected",
+                                  runs, own, edge_offset, place == EDGE_NEAR_START, expected));
+      bcp_info(name, $sformatf("run %0d: edge on input %0d at %0d cycles from RUN = %0d, drain %0d cycles, %0d words",
+                               runs, index, edge_offset, place == EDGE_NEAR_START, length, own));
     end
     runs++;
+  endtask
+
+  // Words that fill a 128-byte block leave without the final flush and end
+  // the drain earlier, so a run without an edge moves the ring on.
+  task align_ring();
+    longint unsigned length;
+    while (tail[6:3] >= 13) drain_once(0, EDGE_NONE, 0, length);
   endtask
 
   task body();
     longint unsigned undisturbed;
     longint unsigned length;
-    longint unsigned first_offset;
 
     sb.write(BCP_REG_MODULE_EN, 32'h3);
     sb.write(BCP_REG_LIST_BASE, sb.settings.list_base);
@@ -582,21 +625,30 @@ class bcp_test_gate_drain_sweep extends bcp_release_test;
     env.enable_links(24'h3);
     tail = 0;
 
-    drain_once(0, 0, undisturbed);
+    drain_once(0, EDGE_NONE, 0, undisturbed);
     bcp_info(name, $sformatf("a drain without an edge takes %0d cycles", undisturbed));
-    first_offset = undisturbed > BEFORE_END ? undisturbed - BEFORE_END : 1;
-    for (longint unsigned offset = first_offset; offset <= undisturbed + AFTER_END; offset++) begin
-      // Words that fill a 128-byte block leave without the final flush and
-      // end the drain earlier, so a run without an edge moves the ring on.
-      while (tail[6:3] >= 14) drain_once(0, 0, length);
-      drain_once(int'(runs % 4), offset, length);
-      if (length > undisturbed)
-        bcp_error(name, $sformatf("run %0d: a drain of %0d cycles with an edge at %0d, %0d without", runs - 1,
-                                  length, offset, undisturbed));
+
+    for (int offset = -START_BEFORE; offset <= START_AFTER; offset++) begin
+      align_ring();
+      drain_once(int'(runs % 4), EDGE_NEAR_START, offset, length);
+    end
+    for (int offset = -STOP_BEFORE; offset <= int'(undisturbed + AFTER_END); offset++) begin
+      align_ring();
+      drain_once(int'(runs % 4), EDGE_NEAR_STOP, offset, length);
+      if (offset >= 0 && length > undisturbed)
+        bcp_error(name, $sformatf("run %0d: a drain of %0d cycles with an edge at %0d, %0d without",
+                                  runs - 1, length, offset, undisturbed));
     end
 
     // a last run catches a word left over by the last edge
-    drain_once(0, 0, length);
+    drain_once(0, EDGE_NONE, 0, length);
+
+    for (int offset = -START_BEFORE; offset <= START_AFTER; offset++)
+      if (!start_offsets.exists(offset))
+        bcp_error(name, $sformatf("no edge fell %0d cycles from RUN = 1", offset));
+    for (int offset = -STOP_BEFORE; offset <= int'(undisturbed + AFTER_END); offset++)
+      if (!stop_offsets.exists(offset))
+        bcp_error(name, $sformatf("no edge fell %0d cycles from RUN = 0", offset));
   endtask
 endclass
 
