@@ -1719,7 +1719,7 @@ class bcp_test_stress48 extends bcp_release_test;
     env.monitor.keep_all = 0;
     env.gen.keep_events = 0;
     sb.settings.list_size = 32768;
-    sb.expect_no_overflow = 0;
+    sb.model.model_sorter = 1;
   endfunction
 
   function void target(string label, bit pass, string figures);
@@ -1813,7 +1813,7 @@ class bcp_test_stress48 extends bcp_release_test;
     gate_words = 0;
     loss_words = 0;
     ring_tail = sb.tail;
-    env.apb.write(BCP_REG_RUN, 1, slverr);
+    env.write_reg(BCP_REG_RUN, 1, slverr);
     if (slverr) bcp_fail("RUN = 1 refused");
     servicing = 1;
     service_done = 0;
@@ -1826,7 +1826,7 @@ class bcp_test_stress48 extends bcp_release_test;
     logic [31:0] status;
     bit slverr;
     longint unsigned limit;
-    env.apb.write(BCP_REG_RUN, 0, slverr);
+    env.write_reg(BCP_REG_RUN, 0, slverr);
     limit = bcp_cycle() + 400_000;
     do begin
       sleep(256);
@@ -1839,6 +1839,36 @@ class bcp_test_stress48 extends bcp_release_test;
     sb.tail = ring_tail;
     sb.read_counters();
   endtask
+
+  // The lanes alone through the model, for the sorter overflows and drops of
+  // a run too long to predict in full. The transfers are freed afterwards.
+  function void check_lanes(string label);
+    bcp_run_record run;
+    run = env.last_run();
+    if (run == null || !run.stopped) begin
+      bcp_error(name, $sformatf("%s: no finished run to check", label));
+      return;
+    end
+    sb.settings.apply(sb.model);
+    sb.model.set_run(run.xfers, run.start_cycle, run.stop_cycle);
+    run.xfers.delete();
+    sb.model.leave_at.delete();
+    sb.model.clear_results();
+    sb.model.run_lanes();
+    if (sb.model.undetermined_words != 0 || sb.model.ambiguous_timeouts != 0)
+      bcp_error(name, $sformatf("%s: %0d words near the range limit and %0d near a timeout; the lanes cannot be predicted",
+                                label, sb.model.undetermined_words, sb.model.ambiguous_timeouts));
+    foreach (sb.counter_value[i])
+      if (i inside {BCP_CNT_SINGLES_IN, BCP_CNT_DROPPED, BCP_CNT_SORTER_OVERFLOWS} &&
+          sb.counter_value[i] != sb.model.counter[i])
+        bcp_error(name, $sformatf("%s: %s %0d, expected %0d", label, bcp_counter_name(i),
+                                  sb.counter_value[i], sb.model.counter[i]));
+    $display("STRESS %s lanes: %0d transfers, model SORTER_OVERFLOWS %0d, DROPPED %0d", label,
+             sb.model.xfers.size(), sb.model.counter[BCP_CNT_SORTER_OVERFLOWS],
+             sb.model.counter[BCP_CNT_DROPPED]);
+    sb.model.xfers.delete();
+    sb.model.clear_results();
+  endfunction
 
   // a few modules lifted to burst_module_rate for part of a chunk
   function void plan_bursts(longint unsigned from, real module_rate);
@@ -1989,6 +2019,7 @@ class bcp_test_stress48 extends bcp_release_test;
     stalls = bcp_monitor_pkg::coinc_stall_cycles - stalls;
     env.read_reg(BCP_REG_DROP_STATUS, drop_status, slverr);
     lost = link_losses() - lost_before;
+    check_lanes("correlated");
     check_counters("correlated", lost);
     check_list_and_hist("correlated");
     sb.hist.check();
@@ -2042,6 +2073,7 @@ class bcp_test_stress48 extends bcp_release_test;
     traffic(target_singles, 0);
     light_finish();
     lost = link_losses() - lost_before;
+    check_lanes("uncorrelated");
     check_counters("uncorrelated", lost);
     if (events.size() != 0 || mark_words != 0)
       bcp_error(name, $sformatf("%0d list words with LIST_EN = 0", events.size() + mark_words));
