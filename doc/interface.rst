@@ -50,12 +50,14 @@ in [1, 2^31). The absolute coarse time is rebuilt only where a word carries it
 
 The coarse timestamp counts this block's own clock, so the block keeps a run
 clock R, a time that advances by 1,024 LSB every cycle. At the start of a run,
-singles and heartbeats wait in the lanes' input registers until R is set. The
-first cycle of the run in which an enabled lane (timed out or not) holds a
-single or a heartbeat in its input register is the seed cycle, and that word (the lowest such lane on
-a tie) is the run's seed. In the cycle after the seed cycle R equals the seed's
-time, and from then on every lane checks its words against R. Link error words
-do not wait for R and never seed it.
+singles and heartbeats wait on their links until R is set. The first cycle of
+the run in which an enabled link (timed out or not) offers a single or a
+heartbeat (``s_axis_tvalid`` high) is the seed cycle, and that word (the lowest
+such link on a tie) is the run's seed. A dead link therefore never delays the
+seed. In the cycle after the seed cycle R equals the seed's time, and the seed
+word is the first single or heartbeat of the run that any link takes, with no
+other link taking a word in the same cycle. From then on every lane checks its
+words against R. Link error words do not wait for R and never seed it.
 
 The range check against R keeps every time that enters the block within 2^24
 LSB (256 us) of R. The merge compares times modulo 2^27, which is exact while
@@ -295,8 +297,8 @@ An APB write takes effect at the clock edge at which its access phase completes
 belongs to a run when it completes at a later edge than the one at which RUN = 1
 took effect, up to and including the edge at which RUN = 0 takes effect. Every
 other transfer is discarded without being counted. While the block is IDLE or
-DRAINING, every link has ``s_axis_tready`` high, except while a run word taken
-before the drain is still in a lane's input register.
+DRAINING, every link has ``s_axis_tready`` high. While RUNNING, a link whose
+MODULE_EN bit is clear also has ``s_axis_tready`` high.
 
 Configuration is static during a run. Every register that shapes the datapath
 is writable only in IDLE. A write to it while running or draining gets PSLVERR
@@ -305,24 +307,24 @@ and has no effect.
 Ingress
 -------
 
-Each lane takes a link word into a one-word input register. The word is checked
-and stored from the register, one cycle after its transfer. ``s_axis_tready`` is
-driven from a flop and never depends on the offered word. It is high only while
-the register is empty or its word is certain to leave in that cycle, and a lane
-takes one word a cycle in normal operation. After the lane takes a single or a
-heartbeat of the run while its MODULE_EN bit is set, ``s_axis_tready`` stays high
-in the next cycle only when all of the following hold in the cycle of the
-transfer:
+The 24 links are served in six groups of four (links 4g to 4g + 3 form group
+g). Each lane has its own sorter, bound, link timer and head release, and each
+group has one word stage that examines one link's word a cycle. The stage picks
+a link whose ``s_axis_tvalid`` is high, round robin among the four, and checks
+its word in place with ``s_axis_tready`` still low. The outcome of the checks
+below is registered, and in the next cycle ``s_axis_tready`` of that link is
+high when the word is stored, dropped or discarded. The word is then taken and
+its outcome applied. A word that must wait is not taken. It stays on its link
+and is checked again at the link's next turn, so it holds up only its own link.
 
-* B and the run clock R are valid.
-* The sorter holds at most six entries.
-* The word's time t satisfies (t - B) mod 2^32 < 2^16.
-* The sorter is empty, or its earliest entry lies at most 2^16 LSB below B.
-
-Otherwise ``s_axis_tready`` is low from the next cycle for as long as the word is
-in the register, and it rises in the cycle after the word leaves. Link error
-words, words outside a run and words on a lane whose MODULE_EN bit is clear
-never lower it.
+``s_axis_tready`` is driven from a flop, never depends on the offered word in
+its own cycle, and is low while ``rst_n`` is low. A link takes at most one word
+every second cycle, and a group at most one word a cycle. A word offered on a
+link is examined within four cycles, because the round robin passes every
+other link of the group at most once, and it is taken in the next cycle unless
+it must wait. The time at which
+a word is checked is the cycle before its transfer, and R in the checks below is
+R in that cycle.
 
 Each lane keeps a bound B, the time below which it will output nothing more. B
 starts undefined at the start of a run and never falls. Every single and
@@ -359,15 +361,15 @@ DISORDER and is stored. For every later word that passes it:
 A word is kept when it is stored or raises B, so a heartbeat at exactly B is
 not kept, and a range error is never kept. A lane whose words are all range
 errors has no bound, or a bound that stops rising, so it holds the merge until
-its link timer closes it. A word that waits in the input register is checked
-against R as it stands when it leaves the register, so the outcome of a word
-near the range limit can depend on timing. Every single of a run is counted
+its link timer closes it. A word that waits on its link is checked again
+against R as it stands at its next turn, so the outcome of a word near the
+range limit can depend on timing. Every single of a run is counted
 once in SINGLES_IN, including dropped ones.
 
 The sorter holds 8 entries in time order, equal times in arrival order. Its
 earliest entry e is released to the merge when e is at or below B. A single
-that passes the range and late checks and finds the sorter full waits in the
-input register. If e is still above B, B rises to e, which is released, and the
+that passes the range and late checks and finds the sorter full waits on its
+link. If e is still above B, B rises to e, which is released, and the
 event is counted as a sorter overflow. The waiting single is then checked
 against the new B like any other word, so it can be dropped as late. When e is
 already at or below B, no overflow is counted and the single waits until the
@@ -375,15 +377,17 @@ merge takes e. Every released single raises B to its time.
 
 The sorter stores an 18-bit time and rebuilds the 32-bit time from B, so every
 stored time must lie within 131,071 LSB of B. A word whose time lies more than
-131,071 LSB after the earliest stored entry waits in the input register, with
+131,071 LSB after the earliest stored entry waits on its link, with
 ``s_axis_tready`` low, until enough entries have left. While it waits, its time
 raises B (a single's time minus DISORDER, a heartbeat's time), but never beyond
 the earliest stored entry plus 131,071 LSB. B then rises further as entries
-leave, so the wait cannot deadlock.
+leave, so the wait cannot deadlock. The cap holds for every raise of B, so an
+entry that is due while the merge stalls is never overtaken by later
+heartbeats.
 
 Each lane has a link timer that counts a free-running microsecond tick (64
 cycles). It restarts at the start of a run and on every kept word, and holds
-while a word waits in the input register. When it reaches LINK_TIMEOUT
+while a word checked by the word stage waits on the link. When it reaches LINK_TIMEOUT
 (between LINK_TIMEOUT - 1 and LINK_TIMEOUT microseconds after the last kept
 word), the lane times out: its link timeout status bit and interrupt source are
 set, and it is closed for the rest of the run. Later singles on a timed-out lane
@@ -396,10 +400,18 @@ A closed lane takes no more words into its sorter. Its bound then follows its
 earliest entry, so the entries leave in order, and it reports closed to the
 merge once its sorter is empty. Lanes close at the start of the drain (the edge
 at which RUN = 0 takes effect), at a timeout, or at the start of a run when
-disabled. A run word still in the input register at the start of the drain is
-checked, counted and stored or dropped as a run word, and the lane closes after
-it has left the register. A lane offers its earliest entry to the merge while
+disabled. A word whose outcome was registered in the last cycle of RUNNING is
+taken in the first cycle of DRAINING and discarded uncounted, like every word
+offered in the drain. A lane offers its earliest entry to the merge while
 that entry is at or below B, and shows B as its bound otherwise.
+
+A module whose clock trails the others by more than the links' buffering (a
+few microseconds) holds the merge behind its bound. The other lanes then fill
+their sorters and force entries out, each forced release being counted in
+SORTER_OVERFLOWS, and their later words wait on their links, where singles are
+lost outside the block once the link buffers are full. SORTER_OVERFLOWS
+rising during a run shows the fault, and firmware can disable the module. The block has no lag limit against R, because a downstream stall ages
+every waiting word in the same way and would close healthy lanes.
 
 Merge
 -----
@@ -1048,10 +1060,12 @@ Concurrent requests
      - the increment takes the data, and the B response is handled as usual
    * - An APB read and a counter event in its setup or access cycle
      - the read returns the value before the event
-   * - RUN = 0 takes effect while a run word waits in a lane's input register
-     - the word is processed and counted as a run word
+   * - RUN = 0 takes effect in the cycle after a word's outcome was registered
+     - the word is taken in the first cycle of DRAINING and discarded uncounted
    * - RUN = 0 takes effect while a word waits on the link with ``s_axis_tready`` low
-     - the word is taken once the register is free and discarded uncounted
+     - the word is taken in the next cycle and discarded uncounted
+   * - Two links of a group offer words in one cycle
+     - the group takes them in round-robin order, one a cycle
 
 Unit boundaries
 ---------------
@@ -1070,25 +1084,29 @@ outputs are one-cycle pulses that the register block counts. Handshake outputs
 are gated with ``rst_n`` once, in ``bcp_top``.
 
 ``bcp_top`` holds the run's seed and the run clock. In the seed cycle it takes
-the time of the lowest lane that raises ``seed_request``, and from the next
-cycle it drives ``run_clock[31:0]`` with ``run_clock_valid`` high to every lane
-and to the merge, and ``seed_valid`` (a one-cycle pulse) and
+the time of the lowest enabled link that offers a single or a heartbeat, read
+from ``s_axis_tdata`` and ``s_axis_tuser`` while the word waits, and from the
+next cycle it drives ``run_clock[31:0]`` with ``run_clock_valid`` high to every
+group and to the merge, and ``seed_valid`` (a one-cycle pulse) and
 ``seed_coarse[39:0]`` to the coincidence unit. ``seed_coarse`` is valid only
-in the cycle of the ``seed_valid`` pulse. ``run_clock_valid`` falls in the
-second cycle of IDLE and stays low until the cycle after the next seed cycle.
+in the cycle of the ``seed_valid`` pulse. In that cycle the groups also get
+``seed_turn`` with a one-hot ``seed_link`` of the seed's link, and only the
+seed's link is examined. ``run_clock_valid`` falls in the second cycle of IDLE
+and stays low until the cycle after the next seed cycle.
 ``bcp_top`` also synchronizes ``gate_in`` and holds the levels while
 draining, and the coincidence unit takes the held levels on its ``gate_in``.
 
-``bcp_ingress`` (parameter ``MODULE_ID``): ``clk``, ``rst_n``,
-``s_axis_tdata[63:0]``, ``s_axis_tuser[7:0]``, ``s_axis_tvalid``,
-``s_axis_tready``, ``run_state[1:0]``, ``module_en``, ``link_timeout[6:0]``,
-``us_tick``, ``run_clock[31:0]``, ``run_clock_valid``, ``m_valid``,
-``m_single[51:0]``, ``m_ready``, ``m_bound[26:0]``, ``m_bound_valid``,
-``m_closed``, ``seed_request``, ``seed_time[49:0]``, ``single_in``, ``drop``,
-``overflow``, ``timeout``, ``link_error``. In IDLE a lane reports no head, no
-bound and not closed. ``seed_request`` is high while ``run_clock_valid`` is low
-and the lane's input register holds a single or a heartbeat of the run, and
-``seed_time`` is then that word's time.
+``bcp_ingress`` (parameter ``GROUP_ID``) is one group of four links:
+``clk``, ``rst_n``, ``s_axis_tdata[255:0]``, ``s_axis_tuser[31:0]``,
+``s_axis_tvalid[3:0]``, ``s_axis_tready[3:0]``, ``run_state[1:0]``,
+``module_en[3:0]``, ``link_timeout[6:0]``, ``us_tick``, ``run_clock[31:0]``,
+``run_clock_valid``, ``seed_turn``, ``seed_link[3:0]``, and per link
+``m_valid``, ``m_single[51:0]``, ``m_ready``, ``m_bound[26:0]``,
+``m_bound_valid`` and ``m_closed`` (four of each, link 4 x ``GROUP_ID`` + i at
+index i), the group's event pulses ``single_in``, ``drop``, ``overflow`` and
+``link_error`` with ``event_link[1:0]``, the link they belong to, and the
+per-link pulses ``timeout[3:0]``. In IDLE a lane reports no head, no bound and
+not closed. Each link's part is ``bcp_ingress_link``.
 
 ``bcp_merge_node`` (parameters ``TIME_W``, ``SINGLE_W`` and
 ``SIDES_ARE_NODES``): ``clk``, ``rst_n``, ``s_left_valid``,
@@ -1203,8 +1221,9 @@ that order from bit 0, two bits each), all registered copies of the run state,
 ``hist_base[31:0]``, ``radial_bins[8:0]``, ``tof_bins[4:0]``,
 ``tof_bin_w[11:0]``, ``num_planes[8:0]``, ``list_base[31:0]``,
 ``list_size[31:0]``, ``list_tail[31:0]``, ``list_irq_level[31:0]``), the
-inputs ``list_head[31:0]``, the per-lane pulse vectors ``single_in[23:0]``,
-``drop[23:0]``, ``overflow[23:0]``, ``timeout[23:0]``, ``link_error[23:0]``,
+inputs ``list_head[31:0]``, the per-group pulse vectors ``single_in[5:0]``,
+``drop[5:0]``, ``overflow[5:0]``, ``link_error[5:0]`` with
+``event_link[11:0]``, the per-lane pulses ``timeout[23:0]``,
 the pulses ``accepted``, ``rejected``, ``resort_drop``, ``prompt_pair``,
 ``delayed_pair``, ``prompt_multiple``, ``delayed_multiple``,
 ``prompt_truncated``, ``delayed_truncated``, ``delay_overflow``,
