@@ -6,6 +6,8 @@ rtl/bcp_fifo.v
 rtl/bcp_sorter.v
 rtl/bcp_ram_1p.v
 rtl/bcp_ram_2p.v
+rtl/bcp_ingress_rows.v
+rtl/bcp_ingress_link.v
 rtl/bcp_ingress.v
 rtl/bcp_merge_node.v
 rtl/bcp_merge.v

@@ -4,6 +4,8 @@
 // sizes
 `define BCP_NUM_MOD 24
 `define BCP_MOD_W 5
+`define BCP_GROUP_LINKS 4
+`define BCP_GROUPS 6
 `define BCP_XTAL_W 8
 `define BCP_GXTAL_W 13
 `define BCP_ENERGY_W 12
@@ -20,6 +22,7 @@
 `define BCP_LINK_COARSE 49:10
 `define BCP_LINK_FINE 9:0
 `define BCP_LINK_TIME 31:0
+`define BCP_LINK_COARSE_HIGH 49:32
 `define BCP_KIND_SINGLE 2'b00
 `define BCP_KIND_HEARTBEAT 2'b01
 

@@ -1,206 +1,278 @@
 `include "bcp_defs.vh"
 
 module bcp_ingress #(
-    parameter MODULE_ID = 0
+    parameter GROUP_ID = 0
 ) (
-    input                            clk,
-    input                            rst_n,
-    input  [                   63:0] s_axis_tdata,
-    input  [                    7:0] s_axis_tuser,
-    input                            s_axis_tvalid,
-    output                           s_axis_tready,
-    input  [   `BCP_RUN_STATE_W-1:0] run_state,
-    input                            module_en,
-    input  [     `BCP_TIMEOUT_W-1:0] link_timeout,
-    input                            us_tick,
-    input  [        `BCP_TIME_W-1:0] run_clock,
-    input                            run_clock_valid,
-    output                           m_valid,
-    output [`BCP_MERGE_SINGLE_W-1:0] m_single,
-    input                            m_ready,
-    output [  `BCP_MERGE_TIME_W-1:0] m_bound,
-    output                           m_bound_valid,
-    output                           m_closed,
-    output                           seed_request,
-    output [   `BCP_SEED_TIME_W-1:0] seed_time,
-    output                           single_in,
-    output                           drop,
-    output                           overflow,
-    output                           timeout,
-    output                           link_error
+    input                              clk,
+    input                              rst_n,
+    input  [                    255:0] s_axis_tdata,
+    input  [                     31:0] s_axis_tuser,
+    input  [                      3:0] s_axis_tvalid,
+    output [                      3:0] s_axis_tready,
+    input  [   4*`BCP_RUN_STATE_W-1:0] run_state,
+    input  [                      3:0] module_en,
+    input  [       `BCP_TIMEOUT_W-1:0] link_timeout,
+    input                              us_tick,
+    input  [          `BCP_TIME_W-1:0] run_clock,
+    input                              run_clock_valid,
+    input                              seed_turn,
+    input  [                      3:0] seed_link,
+    output [                      3:0] m_valid,
+    output [4*`BCP_MERGE_SINGLE_W-1:0] m_single,
+    input  [                      3:0] m_ready,
+    output [  4*`BCP_MERGE_TIME_W-1:0] m_bound,
+    output [                      3:0] m_bound_valid,
+    output [                      3:0] m_closed,
+    output                             single_in,
+    output                             drop,
+    output                             overflow,
+    output                             link_error,
+    output [                      1:0] event_link,
+    output [                      3:0] timeout
 );
 
+  localparam LINKS = 4;
+  localparam LINK_SEL_W = 2;
   localparam TIME_W = `BCP_TIME_W;
   localparam MERGE_TIME_W = `BCP_MERGE_TIME_W;
-  localparam SEED_TIME_W = `BCP_SEED_TIME_W;
+  localparam MERGE_SINGLE_W = `BCP_MERGE_SINGLE_W;
   localparam KEY_W = `BCP_SORT_TIME_W;
-  localparam SORT_DATA_W = `BCP_XTAL_W + `BCP_ENERGY_W;
-  localparam SORT_DEPTH = 8;
-  localparam COUNT_W = $clog2(SORT_DEPTH + 1);
-  localparam TIMER_W = `BCP_TIMEOUT_W;
-  localparam MOD_W = `BCP_MOD_W;
-  localparam UPPER_W = TIME_W - KEY_W;
+  localparam DATA_W = `BCP_XTAL_W + `BCP_ENERGY_W;
+  localparam ENTRY_W = KEY_W + DATA_W;
+  localparam DEPTH = 8;
+  localparam TDATA_W = 64;
+  localparam TUSER_W = 8;
+  localparam STATE_W = `BCP_RUN_STATE_W;
 
   localparam RANGE_W = 24;
   localparam GAP_W = 27;
-  localparam NEAR_W = KEY_W - 2;
-  localparam [COUNT_W-1:0] ROOM_LIMIT = SORT_DEPTH - 1;
 
   localparam [TIME_W-1:0] DISORDER = `BCP_DISORDER;
   localparam [TIME_W-1:0] SORT_SPAN = `BCP_SORT_SPAN;
   localparam [TIME_W-1:0] CAP_SPAN = `BCP_SORT_SPAN + `BCP_DISORDER;
-  localparam [MOD_W-1:0] MODULE_NUMBER = MODULE_ID[MOD_W-1:0];
 
-  // input register
-  wire [ `BCP_LINK_W-1:0] link_word;
-  wire                    link_transfer;
-  wire [             1:0] link_kind;
-  wire [ TIME_W-1:NEAR_W] link_high;
+  // links
+  wire    [        LINKS*TIME_W-1:0] link_bound;
+  wire    [               LINKS-1:0] link_bound_valid;
+  wire    [               LINKS-1:0] link_timed_out;
+  wire    [         LINKS*DEPTH-1:0] link_valid;
+  wire    [         LINKS*DEPTH-1:0] link_fresh;
+  wire    [   LINKS*DEPTH*KEY_W-1:0] link_keys;
+  wire    [        LINKS*TIME_W-1:0] link_head_time;
+  wire    [         LINKS*KEY_W-1:0] link_head_offset;
+  wire    [               LINKS-1:0] link_empty;
+  wire    [               LINKS-1:0] link_full;
+  wire    [               LINKS-1:0] link_insert;
+  wire    [               LINKS-1:0] link_bound_write;
+  wire    [               LINKS-1:0] link_kept;
+  wire    [               LINKS-1:0] link_hold;
 
-  // only the upper bits of the distance to B tell whether the word is near
+  // run state
+  wire    [               LINKS-1:0] link_idle;
+  wire    [               LINKS-1:0] link_active;
+  wire                               run_active;
+
+  // pick
+  wire    [               LINKS-1:0] pending;
+  wire    [               LINKS-1:0] candidate;
+  reg     [               LINKS-1:0] pick;
+  reg     [          LINK_SEL_W-1:0] pick_index;
+  reg     [          LINK_SEL_W-1:0] position;
+  wire                               picked;
+  integer                            turn;
+  integer                            link;
+
+  // picked link
+  reg     [              TUSER_W-1:0] word_user;
+  reg     [              TDATA_W-1:0] word_data;
+  reg     [               TIME_W-1:0] bound;
+  reg                                bound_valid;
+  reg                                timed_out;
+  reg     [                DEPTH-1:0] valid;
+  reg     [                DEPTH-1:0] fresh;
+  reg     [          DEPTH*KEY_W-1:0] keys;
+  reg     [               TIME_W-1:0] head_time;
+  reg     [                KEY_W-1:0] head_offset;
+  reg                                sorter_empty;
+  reg                                sorter_full;
+
+  // word
+  wire    [                      1:0] word_kind;
+  wire                               word_single;
+  wire                               word_heartbeat;
+  wire                               word_error;
+  wire    [               TIME_W-1:0] word_time;
+  wire    [          `BCP_LINK_W-1:0] word;
+
+  // the stage works on the low 32 time bits
   (* maybe_unused *)
-  wire [      NEAR_W-1:0] unused_link_low;
+  wire    [                     17:0] unused_word_coarse;
 
-  wire                    link_may_wait;
-  wire                    link_leaves;
-  wire                    held_leaves;
+  wire    [              ENTRY_W-1:0] word_entry;
+  wire    [               TIME_W-1:0] raise_time;
 
-  // held word
-  wire                    word_single;
-  wire                    word_heartbeat;
-  wire                    word_error;
-  wire [      TIME_W-1:0] word_time;
-  wire [      TIME_W-1:0] raise_time;
-
-  // run and lane state
-  wire                    run_idle;
-  wire                    run_active;
-  wire                    lane_open;
-  wire                    lane_closed;
-  wire                    word_counts;
-  wire                    word_timestamped;
-  wire                    word_open;
-
-  // sorter
-  wire                    sorter_insert;
-  wire                    sorter_pop;
-  wire [       KEY_W-1:0] sorter_head_key;
-  wire [ SORT_DATA_W-1:0] sorter_head_data;
-  wire                    sorter_empty;
-  wire                    sorter_full;
-  wire [     COUNT_W-1:0] sorter_count;
-
-  // earliest entry against B
-  wire [         KEY_W:0] head_difference;
-  wire [       KEY_W-1:0] head_offset;
-  wire                    head_below;
-  wire                    head_due;
-  wire                    head_ahead;
-  wire [     UPPER_W-1:0] head_upper;
-  wire [      TIME_W-1:0] head_time;
-  wire                    head_raises;
-  wire                    word_raises;
-  wire                    cap_select;
-  wire [      TIME_W-1:0] head_raise_time;
-
-  // word against R and B
-  wire [TIME_W-1:RANGE_W] range_high;
+  // word against R, B and the earliest entry
+  wire    [       TIME_W-1:RANGE_W] range_high;
 
   // the range check needs only the upper bits of the distance to R
   (* maybe_unused *)
-  wire [     RANGE_W-1:0] unused_range_low;
+  wire    [              RANGE_W-1:0] unused_range_low;
 
-  wire                    word_in_range;
-  wire [      TIME_W-1:0] word_delta;
-  wire                    word_late;
-  wire                    word_above_bound;
-  wire                    word_far;
-  wire                    raises_bound;
-  wire [       GAP_W-1:0] entry_gap;
-  wire                    beyond_span;
-  wire                    beyond_cap;
+  wire                               head_due;
+  wire                               head_ahead;
+  wire                               word_in_range;
+  wire    [               TIME_W-1:0] word_delta;
+  wire                               word_late;
+  wire                               word_above_bound;
+  wire                               word_far;
+  wire                               raises_bound;
+  wire    [                GAP_W-1:0] entry_gap;
+  wire                               beyond_span;
+  wire                               beyond_cap;
 
-  // word outcome
-  wire                    offer;
-  wire                    clock_wait;
-  wire                    seeding;
-  wire                    checked;
-  wire                    single_fits;
-  wire                    heartbeat_fits;
-  wire                    forced;
-  wire                    single_store;
-  wire                    single_wait;
-  wire                    heartbeat_keep;
-  wire                    heartbeat_wait;
-  wire                    word_wait;
-  wire                    word_kept;
-  wire                    transfer;
-  wire                    single_counted;
-  wire                    single_dropped;
+  // insertion compares
+  reg     [                KEY_W-1:0] stored_key;
+  reg     [                KEY_W-1:0] distance;
+  reg     [                DEPTH-1:0] stays_ahead;
+  integer                            slot;
 
-  // registers
-  reg                     ready_reg;
-  reg                     ready_next;
-  reg                     held_valid_reg;
-  reg                     held_valid_next;
-  reg                     held_run_reg;
-  reg  [             1:0] held_kind_reg;
-  reg  [ SEED_TIME_W-1:0] held_time_reg;
-  reg  [ SORT_DATA_W-1:0] held_data_reg;
-  reg  [      TIME_W-1:0] bound_reg;
-  reg  [      TIME_W-1:0] bound_next;
-  reg                     bound_valid_reg;
-  reg                     bound_valid_next;
-  reg  [     TIMER_W-1:0] timer_reg;
-  reg  [     TIMER_W-1:0] timer_next;
-  reg                     timed_out_reg;
-  reg                     timed_out_next;
-  reg                     timeout_hit;
-  reg                     single_in_reg;
-  reg                     drop_reg;
-  reg                     overflow_reg;
-  reg                     timeout_reg;
-  reg                     link_error_reg;
+  // outcome
+  wire                               clock_wait;
+  wire                               checked;
+  wire                               seeding;
+  wire                               single_fits;
+  wire                               heartbeat_fits;
+  wire                               forced;
+  wire                               single_store;
+  wire                               single_wait;
+  wire                               heartbeat_keep;
+  wire                               heartbeat_wait;
+  wire                               word_wait;
+  wire                               word_kept;
+  wire                               head_raises;
+  wire                               word_raises;
+  wire                               cap_select;
+  wire                               bound_change;
+  wire    [               TIME_W-1:0] bound_change_value;
+  wire                               single_counted;
+  wire                               single_dropped;
+
+  // stage registers
+  reg     [          LINK_SEL_W-1:0] last_reg;
+  reg     [               LINKS-1:0] waiting_reg;
+  reg     [               LINKS-1:0] waiting_next;
+  reg     [               LINKS-1:0] outcome_link_reg;
+  reg     [               LINKS-1:0] take_reg;
+  reg                                store_reg;
+  reg                                seed_reg;
+  reg                                bound_write_reg;
+  reg     [               TIME_W-1:0] bound_value_reg;
+  reg                                kept_reg;
+  reg                                single_reg;
+  reg                                drop_reg;
+  reg                                overflow_reg;
+  reg                                error_reg;
+  reg     [                DEPTH-1:0] ahead_reg;
+  reg     [              ENTRY_W-1:0] entry_reg;
+  reg     [              ENTRY_W-1:0] write_entry_reg;
+  reg     [          LINK_SEL_W-1:0] commit_index;
+  wire                               commit;
+
+  // event pulses
+  reg                                single_in_reg;
+  reg                                drop_out_reg;
+  reg                                overflow_out_reg;
+  reg                                link_error_reg;
+  reg     [          LINK_SEL_W-1:0] event_link_reg;
+
+  // each link and the stage take their own copy of the run state
+  genvar index;
+  generate
+    for (index = 0; index < LINKS; index = index + 1) begin : g_state
+      assign link_idle[index] = (run_state[STATE_W*index+:STATE_W] == `BCP_STATE_IDLE);
+      assign link_active[index] = (run_state[STATE_W*index+:STATE_W] == `BCP_STATE_RUNNING);
+    end
+  endgenerate
+
+  assign run_active = link_active[0];
+
+  // A link whose outcome is applied in this cycle is not read, because its
+  // sorter and B change at the end of it. A link that waits for R changes
+  // nothing and can be read again at once.
+  assign pending = outcome_link_reg & (take_reg | {LINKS{bound_write_reg}});
+  assign candidate = s_axis_tvalid & module_en & ~pending & {LINKS{run_active}} &
+      (seed_turn ? seed_link : {LINKS{1'b1}});
+
+  // round robin, starting after the link picked last
+  always @* begin
+    pick       = {LINKS{1'b0}};
+    pick_index = {LINK_SEL_W{1'b0}};
+    for (turn = LINKS; turn >= 1; turn = turn - 1) begin
+      position = last_reg + turn[LINK_SEL_W-1:0];
+      if (candidate[position]) begin
+        pick           = {LINKS{1'b0}};
+        pick[position] = 1'b1;
+        pick_index     = position;
+      end
+    end
+  end
+
+  assign picked = |candidate;
+
+  // the picked link's word and state, AND-OR selected
+  always @* begin
+    word_user    = {TUSER_W{1'b0}};
+    word_data    = {TDATA_W{1'b0}};
+    bound        = {TIME_W{1'b0}};
+    bound_valid  = 1'b0;
+    timed_out    = 1'b0;
+    valid        = {DEPTH{1'b0}};
+    fresh        = {DEPTH{1'b0}};
+    keys         = {(DEPTH * KEY_W) {1'b0}};
+    head_time    = {TIME_W{1'b0}};
+    head_offset  = {KEY_W{1'b0}};
+    sorter_empty = 1'b0;
+    sorter_full  = 1'b0;
+    for (link = 0; link < LINKS; link = link + 1) begin
+      if (pick[link]) begin
+        word_user    = word_user | s_axis_tuser[TUSER_W*link+:TUSER_W];
+        word_data    = word_data | s_axis_tdata[TDATA_W*link+:TDATA_W];
+        bound        = bound | link_bound[TIME_W*link+:TIME_W];
+        bound_valid  = bound_valid | link_bound_valid[link];
+        timed_out    = timed_out | link_timed_out[link];
+        valid        = valid | link_valid[DEPTH*link+:DEPTH];
+        fresh        = fresh | link_fresh[DEPTH*link+:DEPTH];
+        keys         = keys | link_keys[DEPTH*KEY_W*link+:DEPTH*KEY_W];
+        head_time    = head_time | link_head_time[TIME_W*link+:TIME_W];
+        head_offset  = head_offset | link_head_offset[KEY_W*link+:KEY_W];
+        sorter_empty = sorter_empty | link_empty[link];
+        sorter_full  = sorter_full | link_full[link];
+      end
+    end
+  end
 
   // decode
-  assign word_single = (held_kind_reg == `BCP_KIND_SINGLE);
-  assign word_heartbeat = (held_kind_reg == `BCP_KIND_HEARTBEAT);
-  assign word_error = held_kind_reg[1];
-  assign word_time = held_time_reg[TIME_W-1:0];
+  assign word = {word_user, word_data};
+  assign word_kind = word[`BCP_LINK_KIND];
+  assign word_single = (word_kind == `BCP_KIND_SINGLE);
+  assign word_heartbeat = (word_kind == `BCP_KIND_HEARTBEAT);
+  assign word_error = word_kind[1];
+  assign word_time = word[`BCP_LINK_TIME];
+  assign unused_word_coarse = word[`BCP_LINK_COARSE_HIGH];
+  assign word_entry = {word_time[KEY_W-1:0], word[`BCP_LINK_XTAL], word[`BCP_LINK_ENERGY]};
 
   // a single raises B to its time minus DISORDER, a heartbeat to its time
   assign raise_time = word_time - (word_single ? DISORDER : {TIME_W{1'b0}});
 
-  // lane state
-  assign run_idle = (run_state == `BCP_STATE_IDLE);
-  assign run_active = (run_state == `BCP_STATE_RUNNING);
-  assign lane_open = run_active & module_en & ~timed_out_reg;
-  assign lane_closed = ~run_idle & ~lane_open & ~offer;
-
-  // A held word belongs to the run it was taken in, so a word taken at the
-  // edge that starts the drain is still checked and stored as a run word.
-  assign word_counts = held_valid_reg & held_run_reg & module_en;
-  assign word_timestamped = word_counts & ~word_error;
-  assign word_open = word_counts & ~timed_out_reg;
-
-  // Every stored time lies within 131,071 LSB of B, so the 18-bit difference
-  // to B is exact as a signed number. The low bits of the entry are its key,
-  // and the upper bits are those of B moved by the borrow or carry.
-  assign head_difference = {1'b0, sorter_head_key} - {1'b0, bound_reg[KEY_W-1:0]};
-  assign head_offset = head_difference[KEY_W-1:0];
-  assign head_below = head_difference[KEY_W];
   assign head_due = ~sorter_empty & (~|head_offset | head_offset[KEY_W-1]);
   assign head_ahead = ~sorter_empty & ~head_due;
-  assign head_upper      = bound_reg[TIME_W-1:KEY_W] +
-      {{(UPPER_W - 1) {head_offset[KEY_W-1] & ~head_below}}, head_offset[KEY_W-1] ^ head_below};
-  assign head_time = {head_upper, sorter_head_key};
 
   // range check against the run clock
   assign {range_high, unused_range_low} = word_time - run_clock;
   assign word_in_range = ~|range_high | (&range_high);
 
   // late and raise checks against B
-  assign word_delta = word_time - bound_reg;
+  assign word_delta = word_time - bound;
   assign word_late = word_delta[TIME_W-1];
   assign word_above_bound = |word_delta;
   assign raises_bound = (word_delta[TIME_W-2:0] > DISORDER[TIME_W-2:0]);
@@ -215,13 +287,25 @@ module bcp_ingress #(
       (word_far | (~entry_gap[GAP_W-1] & (entry_gap > SORT_SPAN[GAP_W-1:0])));
   assign beyond_cap = word_far | (~entry_gap[GAP_W-1] & (entry_gap > CAP_SPAN[GAP_W-1:0]));
 
+  // An entry stays ahead of the new key unless the new key is strictly
+  // earlier, so equal keys keep their arrival order. A row written in the
+  // previous cycle is compared through the shared write register. The sign
+  // of stored - new - 1 is wrong only for keys half the key range apart,
+  // which the span rule rules out.
+  always @* begin
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      stored_key = fresh[slot] ? write_entry_reg[ENTRY_W-1:DATA_W] : keys[slot*KEY_W+:KEY_W];
+      distance = stored_key + ~word_time[KEY_W-1:0];
+      stays_ahead[slot] = valid[slot] & distance[KEY_W-1];
+    end
+  end
+
   // outcome
-  assign offer = word_open;
-  assign clock_wait = word_timestamped & ~run_clock_valid;
-  assign checked = offer & ~word_error & run_clock_valid & word_in_range;
-  assign seeding = checked & ~bound_valid_reg;
-  assign single_fits = checked & bound_valid_reg & word_single & ~word_late;
-  assign heartbeat_fits = checked & bound_valid_reg & word_heartbeat & ~word_late;
+  assign clock_wait = ~word_error & ~run_clock_valid;
+  assign checked = ~timed_out & ~word_error & run_clock_valid & word_in_range;
+  assign seeding = checked & ~bound_valid;
+  assign single_fits = checked & bound_valid & word_single & ~word_late;
+  assign heartbeat_fits = checked & bound_valid & word_heartbeat & ~word_late;
   assign forced = single_fits & sorter_full & head_ahead;
   assign single_store = single_fits & ~sorter_full & ~beyond_span;
   assign single_wait = single_fits & (sorter_full | beyond_span);
@@ -229,167 +313,146 @@ module bcp_ingress #(
   assign heartbeat_wait = heartbeat_fits & beyond_span;
   assign word_wait = clock_wait | single_wait | heartbeat_wait;
   assign word_kept = seeding | single_store | heartbeat_keep;
-  assign transfer = held_valid_reg & ~word_wait;
-  assign single_counted = transfer & word_counts & word_single;
-  assign single_dropped = single_counted &
-      (timed_out_reg | ~word_in_range | (bound_valid_reg & word_late));
+  assign single_counted = ~word_wait & word_single;
+  assign single_dropped = single_counted & (timed_out | ~word_in_range | (bound_valid & word_late));
 
-  // tready is a flop, so the wait checks of the held word stay off the link.
-  // After a run word is taken it stays high only when that word cannot wait
-  // in the next cycle. The word is then less than 2^16 above B and no entry
-  // is more than 2^16 below it, so it lies within the span of every entry,
-  // and a sorter of at most six entries still has room after this cycle's
-  // insert.
-  assign link_word = {s_axis_tuser, s_axis_tdata};
-  assign link_kind = link_word[`BCP_LINK_KIND];
-  assign {link_high, unused_link_low} = link_word[TIME_W-1:0] - bound_reg;
-  assign link_may_wait = run_active & module_en & ~link_kind[1];
-  assign link_leaves = bound_valid_reg & run_clock_valid & (sorter_count < ROOM_LIMIT) &
-      ~|link_high &
-      (sorter_empty | ~head_offset[KEY_W-1] | head_offset[KEY_W-2]);
-  assign held_leaves = ~word_wait;
-  assign s_axis_tready = ready_reg;
-  assign link_transfer = s_axis_tvalid & ready_reg;
-
-  assign sorter_insert = (seeding & word_single) | single_store;
-  assign sorter_pop = m_valid & m_ready;
-
-  bcp_sorter #(
-      .DEPTH (SORT_DEPTH),
-      .KEY_W (KEY_W),
-      .DATA_W(SORT_DATA_W)
-  ) sorter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (run_idle),
-      .insert_valid(sorter_insert),
-      .insert_key  (word_time[KEY_W-1:0]),
-      .insert_data (held_data_reg),
-      .pop         (sorter_pop),
-      .head_key    (sorter_head_key),
-      .head_data   (sorter_head_data),
-      .count       (sorter_count),
-      .empty       (sorter_empty),
-      .full        (sorter_full)
-  );
-
-  // A forced release, and a closed lane, raise B to the earliest entry, and
-  // a word that waits beyond the span raises it to that entry plus the span.
-  // The entry then leaves once the merge takes it, and a waiting single is
-  // checked against the new B after that. A released entry never raises B,
-  // because it is due.
-  assign head_raises = forced | (lane_closed & head_ahead) | heartbeat_wait |
-      (single_wait & beyond_span & beyond_cap);
+  // A forced release raises B to the earliest entry, and a word that waits
+  // beyond the span raises it to that entry plus the span, never further.
+  // The entry then leaves once the merge takes it.
+  assign head_raises = forced | heartbeat_wait | (single_wait & beyond_span & beyond_cap);
   assign word_raises = heartbeat_keep |
       ((single_store | (single_wait & beyond_span)) & raises_bound);
-  assign cap_select = ~forced & ~(lane_closed & head_ahead);
-  assign head_raise_time = head_time + (cap_select ? SORT_SPAN : {TIME_W{1'b0}});
+  assign cap_select = ~forced;
+  assign bound_change = seeding | head_raises | word_raises;
+  assign bound_change_value = (seeding | ~head_raises) ? raise_time :
+      head_time + (cap_select ? SORT_SPAN : {TIME_W{1'b0}});
 
   always @* begin
-    bound_next       = bound_reg;
-    bound_valid_next = bound_valid_reg;
-
-    if (run_idle) begin
-      bound_valid_next = 1'b0;
-    end else if (seeding) begin
-      bound_next       = raise_time;
-      bound_valid_next = 1'b1;
-    end else if (head_raises) begin
-      bound_next = head_raise_time;
-    end else if (word_raises) begin
-      bound_next = raise_time;
-    end
+    waiting_next = waiting_reg;
+    if (picked) waiting_next = (waiting_reg & ~pick) | (pick & {LINKS{word_wait}});
+    if (!run_active) waiting_next = {LINKS{1'b0}};
   end
 
-  // input register
-  always @* begin
-    held_valid_next = held_valid_reg;
-    ready_next      = 1'b1;
-
-    if (link_transfer) begin
-      held_valid_next = 1'b1;
-      ready_next      = ~link_may_wait | link_leaves;
-    end else if (held_leaves) begin
-      held_valid_next = 1'b0;
-    end else begin
-      ready_next = 1'b0;
-    end
-  end
-
-  // link timer
-  always @* begin
-    timer_next     = timer_reg;
-    timed_out_next = timed_out_reg;
-    timeout_hit    = 1'b0;
-
-    if (run_idle) begin
-      timer_next     = {TIMER_W{1'b0}};
-      timed_out_next = 1'b0;
-    end else if (lane_open) begin
-      if (word_kept) begin
-        timer_next = {TIMER_W{1'b0}};
-      end else if (~word_wait & us_tick) begin
-        timer_next = timer_reg + 1'b1;
-        if ((link_timeout != {TIMER_W{1'b0}}) && (timer_next == link_timeout)) begin
-          timed_out_next = 1'b1;
-          timeout_hit    = 1'b1;
-        end
-      end
-    end
-  end
-
-  // control registers, events one cycle after the word leaves the register
+  // outcome registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      ready_reg       <= 1'b1;
-      held_valid_reg  <= 1'b0;
-      held_run_reg    <= 1'b0;
-      bound_valid_reg <= 1'b0;
-      timer_reg       <= {TIMER_W{1'b0}};
-      timed_out_reg   <= 1'b0;
-      single_in_reg   <= 1'b0;
-      drop_reg        <= 1'b0;
-      overflow_reg    <= 1'b0;
-      timeout_reg     <= 1'b0;
-      link_error_reg  <= 1'b0;
+      last_reg         <= {LINK_SEL_W{1'b0}};
+      waiting_reg      <= {LINKS{1'b0}};
+      outcome_link_reg <= {LINKS{1'b0}};
+      take_reg         <= {LINKS{1'b0}};
+      store_reg        <= 1'b0;
+      seed_reg         <= 1'b0;
+      bound_write_reg  <= 1'b0;
+      kept_reg         <= 1'b0;
+      single_reg       <= 1'b0;
+      drop_reg         <= 1'b0;
+      overflow_reg     <= 1'b0;
+      error_reg        <= 1'b0;
     end else begin
-      ready_reg      <= ready_next;
-      held_valid_reg <= held_valid_next;
-      if (link_transfer) held_run_reg <= run_active;
-      bound_valid_reg <= bound_valid_next;
-      timer_reg       <= timer_next;
-      timed_out_reg   <= timed_out_next;
-      single_in_reg   <= single_counted;
-      drop_reg        <= single_dropped;
-      overflow_reg    <= forced;
-      timeout_reg     <= timeout_hit;
-      link_error_reg  <= transfer & word_counts & word_error;
+      if (picked) last_reg <= pick_index;
+      waiting_reg      <= waiting_next;
+      outcome_link_reg <= pick;
+      take_reg         <= pick & {LINKS{~word_wait}};
+      store_reg        <= picked & (single_store | (seeding & word_single));
+      seed_reg         <= picked & seeding;
+      bound_write_reg  <= picked & bound_change;
+      kept_reg         <= picked & word_kept;
+      single_reg       <= picked & single_counted;
+      drop_reg         <= picked & single_dropped;
+      overflow_reg     <= picked & forced;
+      error_reg        <= picked & ~word_wait & word_error;
     end
   end
 
-  // payload registers
+  // Payload registers, loaded every cycle to avoid hold muxes. The write
+  // register is the one write data of the four sorters, stable while the
+  // row latch of the committed entry is open.
   always @(posedge clk) begin
-    if (link_transfer) begin
-      held_kind_reg <= link_kind;
-      held_time_reg <= link_word[SEED_TIME_W-1:0];
-      held_data_reg <= {link_word[`BCP_LINK_XTAL], link_word[`BCP_LINK_ENERGY]};
-    end
-    bound_reg <= bound_next;
+    bound_value_reg <= bound_change_value;
+    ahead_reg       <= stays_ahead;
+    entry_reg       <= word_entry;
+    write_entry_reg <= entry_reg;
   end
 
-  // The merge sees the earliest entry once it is due and B otherwise. The
-  // bound is meaningless beside a head, because the node compares the head.
-  assign m_valid       = head_due & ~run_idle;
-  assign m_single      = {head_time[MERGE_TIME_W-1:0], MODULE_NUMBER, sorter_head_data};
-  assign m_bound       = bound_reg[MERGE_TIME_W-1:0];
-  assign m_bound_valid = bound_valid_reg & ~run_idle;
-  assign m_closed      = lane_closed & sorter_empty;
-  assign seed_request  = clock_wait;
-  assign seed_time     = held_time_reg;
+  // commit, from the registered outcome only while the run lasts
+  assign commit = run_active;
+
+  always @* begin
+    commit_index = {LINK_SEL_W{1'b0}};
+    for (link = 0; link < LINKS; link = link + 1) begin
+      if (outcome_link_reg[link]) commit_index = commit_index | link[LINK_SEL_W-1:0];
+    end
+  end
+
+  assign link_insert      = outcome_link_reg & {LINKS{commit & store_reg}};
+  assign link_bound_write = outcome_link_reg & {LINKS{commit & bound_write_reg}};
+  assign link_kept        = outcome_link_reg & {LINKS{commit & kept_reg}};
+  assign link_hold        = waiting_reg | outcome_link_reg | pick;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      single_in_reg    <= 1'b0;
+      drop_out_reg     <= 1'b0;
+      overflow_out_reg <= 1'b0;
+      link_error_reg   <= 1'b0;
+      event_link_reg   <= {LINK_SEL_W{1'b0}};
+    end else begin
+      single_in_reg    <= commit & single_reg;
+      drop_out_reg     <= commit & drop_reg;
+      overflow_out_reg <= commit & overflow_reg;
+      link_error_reg   <= commit & error_reg;
+      event_link_reg   <= commit_index;
+    end
+  end
+
+  generate
+    for (index = 0; index < LINKS; index = index + 1) begin : g_link
+      bcp_ingress_link #(
+          .MODULE_ID(GROUP_ID * LINKS + index)
+      ) lane (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .run_idle     (link_idle[index]),
+          .run_active   (link_active[index]),
+          .module_en    (module_en[index]),
+          .link_timeout (link_timeout),
+          .us_tick      (us_tick),
+          .insert       (link_insert[index]),
+          .insert_ahead (ahead_reg),
+          .bound_write  (link_bound_write[index]),
+          .bound_seed   (seed_reg),
+          .bound_value  (bound_value_reg),
+          .kept         (link_kept[index]),
+          .hold         (link_hold[index]),
+          .write_entry  (write_entry_reg),
+          .bound        (link_bound[TIME_W*index+:TIME_W]),
+          .bound_valid  (link_bound_valid[index]),
+          .timed_out    (link_timed_out[index]),
+          .valid        (link_valid[DEPTH*index+:DEPTH]),
+          .fresh        (link_fresh[DEPTH*index+:DEPTH]),
+          .keys         (link_keys[DEPTH*KEY_W*index+:DEPTH*KEY_W]),
+          .head_time    (link_head_time[TIME_W*index+:TIME_W]),
+          .head_offset  (link_head_offset[KEY_W*index+:KEY_W]),
+          .empty        (link_empty[index]),
+          .full         (link_full[index]),
+          .m_valid      (m_valid[index]),
+          .m_single     (m_single[MERGE_SINGLE_W*index+:MERGE_SINGLE_W]),
+          .m_ready      (m_ready[index]),
+          .m_bound      (m_bound[MERGE_TIME_W*index+:MERGE_TIME_W]),
+          .m_bound_valid(m_bound_valid[index]),
+          .m_closed     (m_closed[index]),
+          .timeout      (timeout[index])
+      );
+    end
+  endgenerate
+
+  // A link outside a run, or disabled, discards its words at once. In a run
+  // an enabled link is ready only in the cycle after its word was decided.
+  assign s_axis_tready = take_reg | ~module_en | {LINKS{~run_active}};
   assign single_in     = single_in_reg;
-  assign drop          = drop_reg;
-  assign overflow      = overflow_reg;
-  assign timeout       = timeout_reg;
+  assign drop          = drop_out_reg;
+  assign overflow      = overflow_out_reg;
   assign link_error    = link_error_reg;
+  assign event_link    = event_link_reg;
 
 endmodule

@@ -49,11 +49,12 @@ module bcp_regs (
     input                                          lut_done,
     input  [                  `BCP_LUT_DATA_W-1:0] lut_rdata,
     input  [                      `BCP_ADDR_W-1:0] list_head,
-    input  [                     `BCP_NUM_MOD-1:0] single_in,
-    input  [                     `BCP_NUM_MOD-1:0] drop,
-    input  [                     `BCP_NUM_MOD-1:0] overflow,
+    input  [                       `BCP_GROUPS-1:0] single_in,
+    input  [                       `BCP_GROUPS-1:0] drop,
+    input  [                       `BCP_GROUPS-1:0] overflow,
+    input  [                       `BCP_GROUPS-1:0] link_error,
+    input  [                     2*`BCP_GROUPS-1:0] event_link,
     input  [                     `BCP_NUM_MOD-1:0] timeout,
-    input  [                     `BCP_NUM_MOD-1:0] link_error,
     input                                          accepted,
     input                                          rejected,
     input                                          resort_drop,
@@ -79,6 +80,7 @@ module bcp_regs (
 
 
   localparam LANES = `BCP_NUM_MOD;
+  localparam GROUP_LINKS = `BCP_GROUP_LINKS;
   localparam IRQ_W = `BCP_IRQ_W;
   localparam COUNTERS = `BCP_COUNTERS;
   localparam COUNTER_W = `BCP_COUNTER_W;
@@ -108,6 +110,22 @@ module bcp_regs (
   wire [             IRQ_W-1:0] irq_status;
   wire [COUNTERS*COUNTER_W-1:0] counters;
   wire                          event_pending;
+  wire [             LANES-1:0] lane_drop;
+  wire [             LANES-1:0] lane_link_error;
+
+  // group events back to their links for the status masks
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_event
+      localparam GROUP = lane / GROUP_LINKS;
+      localparam integer LINK = lane % GROUP_LINKS;
+      wire own_link;
+
+      assign own_link              = (event_link[2*GROUP+:2] == LINK[1:0]);
+      assign lane_drop[lane]       = drop[GROUP] & own_link;
+      assign lane_link_error[lane] = link_error[GROUP] & own_link;
+    end
+  endgenerate
 
   bcp_regs_apb apb (
       .clk              (clk),
@@ -233,9 +251,9 @@ module bcp_regs (
       .list_size        (list_size),
       .list_irq_level   (list_irq_level),
       .irq_en           (irq_en),
-      .drop             (drop),
+      .drop             (lane_drop),
       .timeout          (timeout),
-      .link_error       (link_error),
+      .link_error       (lane_link_error),
       .list_lost        (list_lost),
       .bus_error_write  (bus_error_write),
       .bus_error_read   (bus_error_read),

@@ -5,9 +5,9 @@ module bcp_regs_count (
     input                                     clk,
     input                                     rst_n,
     input                                     run_start,
-    input  [                `BCP_NUM_MOD-1:0] single_in,
-    input  [                `BCP_NUM_MOD-1:0] drop,
-    input  [                `BCP_NUM_MOD-1:0] overflow,
+    input  [                 `BCP_GROUPS-1:0] single_in,
+    input  [                 `BCP_GROUPS-1:0] drop,
+    input  [                 `BCP_GROUPS-1:0] overflow,
     input                                     accepted,
     input                                     rejected,
     input                                     resort_drop,
@@ -27,7 +27,7 @@ module bcp_regs_count (
     output                                    event_pending
 );
 
-  localparam LANES = `BCP_NUM_MOD;
+  localparam GROUPS = `BCP_GROUPS;
   localparam COUNTERS = `BCP_COUNTERS;
   localparam COUNTER_W = `BCP_COUNTER_W;
   localparam SATURATED_W = 8;
@@ -51,46 +51,31 @@ module bcp_regs_count (
   localparam COUNT_LIST_LOST = (`BCP_REG_LIST_LOST - FIRST) / 4;
   localparam COUNT_BUS_ERRORS = (`BCP_REG_BUS_ERRORS - FIRST) / 4;
 
-  // lane popcount groups
-  localparam GROUP_W = 6;
-  localparam GROUPS = LANES / GROUP_W;
   localparam GROUP_SUM_W = 3;
-  localparam LANE_SUM_W = 5;
 
-  reg     [GROUPS*GROUP_SUM_W-1:0] single_group_reg;
-  reg     [GROUPS*GROUP_SUM_W-1:0] single_group_next;
-  reg     [GROUPS*GROUP_SUM_W-1:0] drop_group_reg;
-  reg     [GROUPS*GROUP_SUM_W-1:0] drop_group_next;
-  reg     [GROUPS*GROUP_SUM_W-1:0] overflow_group_reg;
-  reg     [GROUPS*GROUP_SUM_W-1:0] overflow_group_next;
+  reg     [       GROUP_SUM_W-1:0] single_sum_reg;
+  reg     [       GROUP_SUM_W-1:0] drop_sum_reg;
+  reg     [       GROUP_SUM_W-1:0] overflow_sum_reg;
   reg     [COUNTERS*COUNTER_W-1:0] counter_reg;
   reg     [COUNTERS*COUNTER_W-1:0] counter_next;
   reg     [         COUNTER_W-1:0] increment           [0:COUNTERS-1];
-  integer                          group;
   integer                          counter;
 
-  function [GROUP_SUM_W-1:0] count_group;
-    input [GROUP_W-1:0] bits;
-    integer bit_index;
+  function [GROUP_SUM_W-1:0] count_groups;
+    input [GROUPS-1:0] bits;
+    integer group;
     begin
-      count_group = {GROUP_SUM_W{1'b0}};
-      for (bit_index = 0; bit_index < GROUP_W; bit_index = bit_index + 1) begin
-        count_group = count_group + {{(GROUP_SUM_W - 1) {1'b0}}, bits[bit_index]};
+      count_groups = {GROUP_SUM_W{1'b0}};
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        count_groups = count_groups + {{(GROUP_SUM_W - 1) {1'b0}}, bits[group]};
       end
     end
   endfunction
 
-  function [COUNTER_W-1:0] add_groups;
-    input [GROUPS*GROUP_SUM_W-1:0] sums;
-    reg [LANE_SUM_W-1:0] total;
-    integer group_index;
+  function [COUNTER_W-1:0] widen;
+    input [GROUP_SUM_W-1:0] sum;
     begin
-      total = {LANE_SUM_W{1'b0}};
-      for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-        total = total +
-            {{(LANE_SUM_W - GROUP_SUM_W) {1'b0}}, sums[GROUP_SUM_W*group_index+:GROUP_SUM_W]};
-      end
-      add_groups = {{(COUNTER_W - LANE_SUM_W) {1'b0}}, total};
+      widen = {{(COUNTER_W - GROUP_SUM_W) {1'b0}}, sum};
     end
   endfunction
 
@@ -101,37 +86,27 @@ module bcp_regs_count (
     end
   endfunction
 
-  // lane group sums
-  always @* begin
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      single_group_next[GROUP_SUM_W*group+:GROUP_SUM_W] =
-          count_group(single_in[GROUP_W*group+:GROUP_W]);
-      drop_group_next[GROUP_SUM_W*group+:GROUP_SUM_W] = count_group(drop[GROUP_W*group+:GROUP_W]);
-      overflow_group_next[GROUP_SUM_W*group+:GROUP_SUM_W] =
-          count_group(overflow[GROUP_W*group+:GROUP_W]);
-    end
-  end
-
+  // group sums
   always @(posedge clk) begin
     if (!rst_n || run_start) begin
-      single_group_reg   <= {(GROUPS * GROUP_SUM_W) {1'b0}};
-      drop_group_reg     <= {(GROUPS * GROUP_SUM_W) {1'b0}};
-      overflow_group_reg <= {(GROUPS * GROUP_SUM_W) {1'b0}};
+      single_sum_reg   <= {GROUP_SUM_W{1'b0}};
+      drop_sum_reg     <= {GROUP_SUM_W{1'b0}};
+      overflow_sum_reg <= {GROUP_SUM_W{1'b0}};
     end else begin
-      single_group_reg   <= single_group_next;
-      drop_group_reg     <= drop_group_next;
-      overflow_group_reg <= overflow_group_next;
+      single_sum_reg   <= count_groups(single_in);
+      drop_sum_reg     <= count_groups(drop);
+      overflow_sum_reg <= count_groups(overflow);
     end
   end
 
   // Every pulse comes from a flop in its unit, so the scalar events are
-  // added without a capture stage. The lane counts take one more cycle.
+  // added without a capture stage. The group counts take one more cycle.
   always @* begin
-    increment[COUNT_SINGLES_IN]        = add_groups(single_group_reg);
+    increment[COUNT_SINGLES_IN]        = widen(single_sum_reg);
     increment[COUNT_ACCEPTED]          = one_event(accepted);
     increment[COUNT_REJECTED]          = one_event(rejected);
-    increment[COUNT_DROPPED]           = add_groups(drop_group_reg) + one_event(resort_drop);
-    increment[COUNT_SORTER_OVERFLOWS]  = add_groups(overflow_group_reg);
+    increment[COUNT_DROPPED]           = widen(drop_sum_reg) + one_event(resort_drop);
+    increment[COUNT_SORTER_OVERFLOWS]  = widen(overflow_sum_reg);
     increment[COUNT_PROMPTS]           = one_event(prompt_pair);
     increment[COUNT_DELAYS]            = one_event(delayed_pair);
     increment[COUNT_PROMPT_MULTIPLES]  = one_event(prompt_multiple);
@@ -160,8 +135,8 @@ module bcp_regs_count (
 
   assign event_pending = (|single_in) | (|drop) | (|overflow) | accepted | rejected | resort_drop | prompt_pair | delayed_pair | prompt_multiple |
       delayed_multiple | prompt_truncated | delayed_truncated | delay_overflow | out_of_range |
-      (|saturated) | list_lost | bus_error_write | bus_error_read | (|single_group_reg) |
-      (|drop_group_reg) | (|overflow_group_reg);
+      (|saturated) | list_lost | bus_error_write | bus_error_read | (|single_sum_reg) |
+      (|drop_sum_reg) | (|overflow_sum_reg);
 
   assign counters = counter_reg;
 

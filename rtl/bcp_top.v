@@ -65,6 +65,9 @@ module bcp_top (
   localparam DATA_W = `BCP_DATA_W;
   localparam STATE_W = `BCP_RUN_STATE_W;
   localparam GATES = 4;
+  localparam GROUP_LINKS = 4;
+  localparam GROUPS = LANES / GROUP_LINKS;
+  localparam SEED_KIND_BIT = `BCP_LINK_W - 1 - TDATA_W;
 
   // run control and configuration
   wire    [                 STATE_W-1:0] run_state;
@@ -122,13 +125,12 @@ module bcp_top (
   wire    [      LANES*MERGE_TIME_W-1:0] lane_bound;
   wire    [                   LANES-1:0] lane_bound_valid;
   wire    [                   LANES-1:0] lane_closed;
-  wire    [                   LANES-1:0] seed_request;
-  wire    [       LANES*SEED_TIME_W-1:0] seed_time;
-  wire    [                   LANES-1:0] single_in;
-  wire    [                   LANES-1:0] drop;
-  wire    [                   LANES-1:0] overflow;
+  wire    [                  GROUPS-1:0] single_in;
+  wire    [                  GROUPS-1:0] drop;
+  wire    [                  GROUPS-1:0] overflow;
+  wire    [                  GROUPS-1:0] link_error;
+  wire    [                GROUPS*2-1:0] event_link;
   wire    [                   LANES-1:0] timeout;
-  wire    [                   LANES-1:0] link_error;
 
   // merged stream
   wire                                   root_valid;
@@ -152,7 +154,9 @@ module bcp_top (
   // seed and run clock
   reg                                    seed_found;
   reg     [             SEED_TIME_W-1:0] seed_pick;
+  reg     [                   LANES-1:0] seed_pick_link;
   wire                                   seed_cycle;
+  reg     [                   LANES-1:0] seed_link_reg;
   reg                                    run_clock_valid_reg;
   reg                                    run_clock_valid_next;
   reg     [                  TIME_W-1:0] run_clock_reg;
@@ -236,38 +240,41 @@ module bcp_top (
   wire                                   bus_error_read;
   wire                                   axi_idle;
 
-  // ingress
-  genvar module_index;
+  // ingress, one group of four links each
+  genvar group_index;
   generate
-    for (module_index = 0; module_index < LANES; module_index = module_index + 1) begin : gen_lane
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin : gen_group
+      localparam FIRST = GROUP_LINKS * group_index;
+
       bcp_ingress #(
-          .MODULE_ID(module_index)
+          .GROUP_ID(group_index)
       ) ingress (
           .clk            (clk),
           .rst_n          (rst_n),
-          .s_axis_tdata   (s_axis_tdata[TDATA_W*module_index+:TDATA_W]),
-          .s_axis_tuser   (s_axis_tuser[TUSER_W*module_index+:TUSER_W]),
-          .s_axis_tvalid  (s_axis_tvalid[module_index]),
-          .s_axis_tready  (lane_tready[module_index]),
-          .run_state      (lane_run_state[STATE_W*module_index+:STATE_W]),
-          .module_en      (module_en[module_index]),
+          .s_axis_tdata   (s_axis_tdata[TDATA_W*FIRST+:TDATA_W*GROUP_LINKS]),
+          .s_axis_tuser   (s_axis_tuser[TUSER_W*FIRST+:TUSER_W*GROUP_LINKS]),
+          .s_axis_tvalid  (s_axis_tvalid[FIRST+:GROUP_LINKS]),
+          .s_axis_tready  (lane_tready[FIRST+:GROUP_LINKS]),
+          .run_state      (lane_run_state[STATE_W*FIRST+:STATE_W*GROUP_LINKS]),
+          .module_en      (module_en[FIRST+:GROUP_LINKS]),
           .link_timeout   (link_timeout),
           .us_tick        (us_tick),
           .run_clock      (run_clock_reg),
           .run_clock_valid(run_clock_valid_reg),
-          .m_valid        (lane_valid[module_index]),
-          .m_single       (lane_single[MERGE_SINGLE_W*module_index+:MERGE_SINGLE_W]),
-          .m_ready        (lane_ready[module_index]),
-          .m_bound        (lane_bound[MERGE_TIME_W*module_index+:MERGE_TIME_W]),
-          .m_bound_valid  (lane_bound_valid[module_index]),
-          .m_closed       (lane_closed[module_index]),
-          .seed_request   (seed_request[module_index]),
-          .seed_time      (seed_time[SEED_TIME_W*module_index+:SEED_TIME_W]),
-          .single_in      (single_in[module_index]),
-          .drop           (drop[module_index]),
-          .overflow       (overflow[module_index]),
-          .timeout        (timeout[module_index]),
-          .link_error     (link_error[module_index])
+          .seed_turn      (seed_valid_reg),
+          .seed_link      (seed_link_reg[FIRST+:GROUP_LINKS]),
+          .m_valid        (lane_valid[FIRST+:GROUP_LINKS]),
+          .m_single       (lane_single[MERGE_SINGLE_W*FIRST+:MERGE_SINGLE_W*GROUP_LINKS]),
+          .m_ready        (lane_ready[FIRST+:GROUP_LINKS]),
+          .m_bound        (lane_bound[MERGE_TIME_W*FIRST+:MERGE_TIME_W*GROUP_LINKS]),
+          .m_bound_valid  (lane_bound_valid[FIRST+:GROUP_LINKS]),
+          .m_closed       (lane_closed[FIRST+:GROUP_LINKS]),
+          .single_in      (single_in[group_index]),
+          .drop           (drop[group_index]),
+          .overflow       (overflow[group_index]),
+          .link_error     (link_error[group_index]),
+          .event_link     (event_link[2*group_index+:2]),
+          .timeout        (timeout[FIRST+:GROUP_LINKS])
       );
     end
   endgenerate
@@ -323,20 +330,24 @@ module bcp_top (
       .resort_drop  (resort_drop)
   );
 
-  // seed, lowest lane first
+  // The seed is read from the words while they wait on their links, lowest
+  // link first. In the next cycle only the seed's link is examined, so the
+  // seed is the first word of the run that any link takes.
   always @* begin
-    seed_found = 1'b0;
-    seed_pick  = {SEED_TIME_W{1'b0}};
+    seed_found     = 1'b0;
+    seed_pick      = {SEED_TIME_W{1'b0}};
+    seed_pick_link = {LANES{1'b0}};
     for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
-      if (seed_request[lane]) begin
-        seed_found = 1'b1;
-        seed_pick  = seed_time[SEED_TIME_W*lane+:SEED_TIME_W];
+      if (s_axis_tvalid[lane] && module_en[lane] && !s_axis_tuser[TUSER_W*lane+SEED_KIND_BIT]) begin
+        seed_found     = 1'b1;
+        seed_pick      = s_axis_tdata[TDATA_W*lane+:SEED_TIME_W];
+        seed_pick_link = {LANES{1'b0}};
+        seed_pick_link[lane] = 1'b1;
       end
     end
   end
 
-  // a lane raises seed_request only while the run clock is not valid
-  assign seed_cycle = seed_found & (run_state != `BCP_STATE_IDLE);
+  assign seed_cycle = seed_found & ~run_clock_valid_reg & (run_state == `BCP_STATE_RUNNING);
 
   // run clock
   always @* begin
@@ -366,6 +377,7 @@ module bcp_top (
   always @(posedge clk) begin
     run_clock_reg <= run_clock_next;
     if (seed_cycle) seed_high_reg <= seed_pick[SEED_TIME_W-1:TIME_W];
+    seed_link_reg <= seed_pick_link;
   end
 
   assign seed_coarse = {seed_high_reg, run_clock_reg[TIME_W-1:FINE_W]};
@@ -639,8 +651,9 @@ module bcp_top (
       .single_in        (single_in),
       .drop             (drop),
       .overflow         (overflow),
-      .timeout          (timeout),
       .link_error       (link_error),
+      .event_link       (event_link),
+      .timeout          (timeout),
       .accepted         (accepted),
       .rejected         (rejected),
       .resort_drop      (resort_drop),
