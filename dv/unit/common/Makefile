@@ -52,7 +52,7 @@ USES_bcp_latch_rf := rtl/bcp_clock_gate.v
 USES_bcp_sorter := rtl/bcp_latch_rf.v rtl/bcp_clock_gate.v dv/checkers/bcp_latch_rf_checker.sv
 USES_bcp_calib := rtl/bcp_ram_1p.v rtl/bcp_sorter.v $(USES_bcp_sorter) \
 	dv/checkers/bcp_ram_1p_checker.sv dv/checkers/bcp_sorter_checker.sv
-USES_bcp_ingress := rtl/bcp_sorter.v $(USES_bcp_sorter) dv/checkers/bcp_sorter_checker.sv
+USES_bcp_ingress := rtl/bcp_ingress_link.v rtl/bcp_ingress_rows.v rtl/bcp_clock_gate.v
 
 SOURCES := $(wildcard $(ROOT)/rtl/*.v $(ROOT)/rtl/*.vh $(ROOT)/dv/checkers/*.sv *.sv)
 
