@@ -539,7 +539,7 @@ bind bcp_top bcp_coverage coverage (
     .list_size     (regs.list_size),
     .list_tail     (regs.list_tail),
     .list_head     (list.list_head),
-    .drop          (regs.drop),
+    .drop          (regs.lane_drop),
     .timeout       (regs.timeout),
     .coinc_valid   (coinc.s_valid),
     .coinc_ready   (coinc.s_ready),

@@ -206,10 +206,9 @@ class bcp_scoreboard;
     wait (service_stopped);
   endtask
 
-  // The transfers alone do not show how long a word waited in its input
-  // register, which holds the link timer and sets the run clock it is checked
-  // against. A lane's tready is high once that word leaves, so the first such
-  // cycle after a transfer is recorded.
+  // A word is checked in the cycle before its transfer and applied at the
+  // transfer, so it leaves the lane in the next cycle whatever tready does
+  // then. A word that had to wait waited on its link, before its transfer.
   protected task watch_lanes();
     forever begin
       logic [BCP_LANES-1:0] valid;
@@ -220,7 +219,7 @@ class bcp_scoreboard;
       ready = env.bus.cb.tready;
       cycle = bcp_cycle();
       for (int lane = 0; lane < BCP_LANES; lane++) begin
-        if (holding[lane] && ready[lane]) begin
+        if (holding[lane]) begin
           leave_at[held_key[lane]] = cycle;
           holding[lane] = 0;
         end
