@@ -317,7 +317,7 @@ high when the word is stored, dropped or discarded. The word is then taken and
 its outcome applied. A word that must wait is not taken. It stays on its link
 and is checked again at the link's next turn, so it holds up only its own link.
 
-``s_axis_tready`` is driven from a flop, never depends on the offered word in
+``s_axis_tready`` is driven from flops, never depends on the offered word in
 its own cycle, and is low while ``rst_n`` is low. A link takes at most one word
 every second cycle, and a group at most one word a cycle. A word offered on a
 link is examined within four cycles, because the round robin passes every

@@ -80,14 +80,14 @@ set unit_ports {
   bcp_ingress {
     inputs {
       block {rst_n s_axis_tdata s_axis_tuser s_axis_tvalid}
-      register {run_state module_en link_timeout us_tick run_clock run_clock_valid}
+      register {run_state module_en link_timeout us_tick run_clock run_clock_valid seed_turn
+        seed_link}
       leaf_ready {m_ready}
     }
     outputs {
       gated {s_axis_tready}
       lane_head {m_valid m_single m_bound m_bound_valid m_closed}
-      seed {seed_request seed_time}
-      count {single_in drop overflow timeout link_error}
+      count {single_in drop overflow link_error event_link timeout}
     }
   }
   bcp_merge {

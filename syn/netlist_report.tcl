@@ -10,10 +10,10 @@ read_verilog $::env(REPORT_NETLIST)
 link_design $top
 read_sdc $::env(REPORT_SDC)
 
-# Lanes are gen_lane[i].ingress and flops of bcp_top itself have no dot.
+# Lane groups are gen_group[i].ingress and flops of bcp_top itself have no dot.
 # Yosys leaves a few merged flops without a name, these are "unnamed".
 proc unit_name { instance } {
-  regsub {^gen_lane\[[0-9]+\]\.} $instance {} instance
+  regsub {^gen_group\[[0-9]+\]\.} $instance {} instance
   if { [string first . $instance] >= 0 } {
     return [lindex [split $instance .] 0]
   }
