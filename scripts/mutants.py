@@ -26,12 +26,12 @@ WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 
-# The sorter is drawn with the ingress share because it is most of an ingress
-# lane. Calibration also holds one, so its rows are caught by either unit.
+# The sorter module is the calibration unit's re-sort, so it is drawn with
+# that share.
 UNIT_FILES = {
-    "ingress": ["rtl/bcp_ingress.v", "rtl/bcp_sorter.v"],
+    "ingress": ["rtl/bcp_ingress*.v"],
     "merge": ["rtl/bcp_merge*.v"],
-    "calib": ["rtl/bcp_calib.v"],
+    "calib": ["rtl/bcp_calib.v", "rtl/bcp_sorter.v"],
     "coinc": ["rtl/bcp_coinc*.v"],
     "lor": ["rtl/bcp_lor*.v"],
     "hist": ["rtl/bcp_hist*.v"],
