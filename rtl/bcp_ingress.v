@@ -56,12 +56,12 @@ module bcp_ingress #(
   wire    [               LINKS-1:0] link_bound_valid;
   wire    [               LINKS-1:0] link_timed_out;
   wire    [         LINKS*DEPTH-1:0] link_valid;
-  wire    [         LINKS*DEPTH-1:0] link_fresh;
   wire    [   LINKS*DEPTH*KEY_W-1:0] link_keys;
   wire    [        LINKS*TIME_W-1:0] link_head_time;
   wire    [         LINKS*KEY_W-1:0] link_head_offset;
   wire    [               LINKS-1:0] link_empty;
   wire    [               LINKS-1:0] link_full;
+  wire    [               LINKS-1:0] link_write;
   wire    [               LINKS-1:0] link_insert;
   wire    [               LINKS-1:0] link_bound_write;
   wire    [               LINKS-1:0] link_kept;
@@ -89,7 +89,6 @@ module bcp_ingress #(
   reg                                bound_valid;
   reg                                timed_out;
   reg     [                DEPTH-1:0] valid;
-  reg     [                DEPTH-1:0] fresh;
   reg     [          DEPTH*KEY_W-1:0] keys;
   reg     [               TIME_W-1:0] head_time;
   reg     [                KEY_W-1:0] head_offset;
@@ -149,6 +148,7 @@ module bcp_ingress #(
   wire                               heartbeat_wait;
   wire                               word_wait;
   wire                               word_kept;
+  wire                               word_store;
   wire                               head_raises;
   wire                               word_raises;
   wire                               cap_select;
@@ -173,7 +173,6 @@ module bcp_ingress #(
   reg                                overflow_reg;
   reg                                error_reg;
   reg     [                DEPTH-1:0] ahead_reg;
-  reg     [              ENTRY_W-1:0] entry_reg;
   reg     [              ENTRY_W-1:0] write_entry_reg;
   reg     [          LINK_SEL_W-1:0] commit_index;
   wire                               commit;
@@ -227,7 +226,6 @@ module bcp_ingress #(
     bound_valid  = 1'b0;
     timed_out    = 1'b0;
     valid        = {DEPTH{1'b0}};
-    fresh        = {DEPTH{1'b0}};
     keys         = {(DEPTH * KEY_W) {1'b0}};
     head_time    = {TIME_W{1'b0}};
     head_offset  = {KEY_W{1'b0}};
@@ -241,7 +239,6 @@ module bcp_ingress #(
         bound_valid  = bound_valid | link_bound_valid[link];
         timed_out    = timed_out | link_timed_out[link];
         valid        = valid | link_valid[DEPTH*link+:DEPTH];
-        fresh        = fresh | link_fresh[DEPTH*link+:DEPTH];
         keys         = keys | link_keys[DEPTH*KEY_W*link+:DEPTH*KEY_W];
         head_time    = head_time | link_head_time[TIME_W*link+:TIME_W];
         head_offset  = head_offset | link_head_offset[KEY_W*link+:KEY_W];
@@ -288,13 +285,12 @@ module bcp_ingress #(
   assign beyond_cap = word_far | (~entry_gap[GAP_W-1] & (entry_gap > CAP_SPAN[GAP_W-1:0]));
 
   // An entry stays ahead of the new key unless the new key is strictly
-  // earlier, so equal keys keep their arrival order. A row written in the
-  // previous cycle is compared through the shared write register. The sign
-  // of stored - new - 1 is wrong only for keys half the key range apart,
-  // which the span rule rules out.
+  // earlier, so equal keys keep their arrival order. The sign of
+  // stored - new - 1 is wrong only for keys half the key range apart, which
+  // the span rule rules out.
   always @* begin
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      stored_key = fresh[slot] ? write_entry_reg[ENTRY_W-1:DATA_W] : keys[slot*KEY_W+:KEY_W];
+      stored_key = keys[slot*KEY_W+:KEY_W];
       distance = stored_key + ~word_time[KEY_W-1:0];
       stays_ahead[slot] = valid[slot] & distance[KEY_W-1];
     end
@@ -313,6 +309,7 @@ module bcp_ingress #(
   assign heartbeat_wait = heartbeat_fits & beyond_span;
   assign word_wait = clock_wait | single_wait | heartbeat_wait;
   assign word_kept = seeding | single_store | heartbeat_keep;
+  assign word_store = single_store | (seeding & word_single);
   assign single_counted = ~word_wait & word_single;
   assign single_dropped = single_counted & (timed_out | ~word_in_range | (bound_valid & word_late));
 
@@ -353,7 +350,7 @@ module bcp_ingress #(
       waiting_reg      <= waiting_next;
       outcome_link_reg <= pick;
       take_reg         <= pick & {LINKS{~word_wait}};
-      store_reg        <= picked & (single_store | (seeding & word_single));
+      store_reg        <= picked & word_store;
       seed_reg         <= picked & seeding;
       bound_write_reg  <= picked & bound_change;
       kept_reg         <= picked & word_kept;
@@ -365,13 +362,12 @@ module bcp_ingress #(
   end
 
   // Payload registers, loaded every cycle to avoid hold muxes. The write
-  // register is the one write data of the four sorters, stable while the
-  // row latch of the committed entry is open.
+  // register is the one write data of the four sorters. Its row latch opens
+  // in the commit cycle, while the register holds the entry.
   always @(posedge clk) begin
     bound_value_reg <= bound_change_value;
     ahead_reg       <= stays_ahead;
-    entry_reg       <= word_entry;
-    write_entry_reg <= entry_reg;
+    write_entry_reg <= word_entry;
   end
 
   // commit, from the registered outcome only while the run lasts
@@ -384,6 +380,7 @@ module bcp_ingress #(
     end
   end
 
+  assign link_write       = pick & {LINKS{word_store}};
   assign link_insert      = outcome_link_reg & {LINKS{commit & store_reg}};
   assign link_bound_write = outcome_link_reg & {LINKS{commit & bound_write_reg}};
   assign link_kept        = outcome_link_reg & {LINKS{commit & kept_reg}};
@@ -417,6 +414,7 @@ module bcp_ingress #(
           .module_en    (module_en[index]),
           .link_timeout (link_timeout),
           .us_tick      (us_tick),
+          .write        (link_write[index]),
           .insert       (link_insert[index]),
           .insert_ahead (ahead_reg),
           .bound_write  (link_bound_write[index]),
@@ -429,7 +427,6 @@ module bcp_ingress #(
           .bound_valid  (link_bound_valid[index]),
           .timed_out    (link_timed_out[index]),
           .valid        (link_valid[DEPTH*index+:DEPTH]),
-          .fresh        (link_fresh[DEPTH*index+:DEPTH]),
           .keys         (link_keys[DEPTH*KEY_W*index+:DEPTH*KEY_W]),
           .head_time    (link_head_time[TIME_W*index+:TIME_W]),
           .head_offset  (link_head_offset[KEY_W*index+:KEY_W]),

@@ -10,6 +10,7 @@ module bcp_ingress_link #(
     input                                  module_en,
     input  [           `BCP_TIMEOUT_W-1:0] link_timeout,
     input                                  us_tick,
+    input                                  write,
     input                                  insert,
     input  [                          7:0] insert_ahead,
     input                                  bound_write,
@@ -22,7 +23,6 @@ module bcp_ingress_link #(
     output                                 bound_valid,
     output                                 timed_out,
     output [                          7:0] valid,
-    output [                          7:0] fresh,
     output [       8*`BCP_SORT_TIME_W-1:0] keys,
     output [              `BCP_TIME_W-1:0] head_time,
     output [         `BCP_SORT_TIME_W-1:0] head_offset,
@@ -56,19 +56,17 @@ module bcp_ingress_link #(
   reg     [      SLOT_W-1:0] rank_pop        [0:DEPTH-1];
   reg     [       DEPTH-1:0] valid_reg;
   reg     [       DEPTH-1:0] valid_next;
-  reg     [       DEPTH-1:0] fresh_reg;
+  reg     [      SLOT_W-1:0] slot_reg;
 
   // entry storage
-  reg     [      SLOT_W-1:0] insert_slot;
+  reg     [      SLOT_W-1:0] free_slot;
   reg     [       DEPTH-1:0] insert_select;
-  wire                       write;
+  wire                       row_write;
   wire    [DEPTH*ENTRY_W-1:0] rows;
 
   // head
   reg     [       DEPTH-1:0] head_select;
-  reg     [     ENTRY_W-1:0] stored_head;
-  wire                       head_fresh;
-  wire    [     ENTRY_W-1:0] head_entry;
+  reg     [     ENTRY_W-1:0] head_entry;
   wire    [       KEY_W-1:0] head_key;
   wire    [      DATA_W-1:0] head_data;
   wire                       pop_taken;
@@ -103,18 +101,16 @@ module bcp_ingress_link #(
   integer                    m;
   integer                    n;
 
-  // head slot and rank-0 read
+  // Head slot and rank-0 read. A row is written in the cycle of its commit,
+  // while it is not yet valid, so every valid row has settled.
   always @* begin
-    stored_head = {ENTRY_W{1'b0}};
+    head_entry = {ENTRY_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       head_select[i] = valid_reg[i] & (rank_reg[i] == {SLOT_W{1'b0}});
-      if (head_select[i] && !fresh_reg[i]) stored_head = stored_head | rows[i*ENTRY_W+:ENTRY_W];
+      if (head_select[i]) head_entry = head_entry | rows[i*ENTRY_W+:ENTRY_W];
     end
   end
 
-  // a head written in the previous cycle is still settling in its row
-  assign head_fresh = |(head_select & fresh_reg);
-  assign head_entry = stored_head | (write_entry & {ENTRY_W{head_fresh}});
   assign head_key   = head_entry[ENTRY_W-1:DATA_W];
   assign head_data  = head_entry[DATA_W-1:0];
 
@@ -147,18 +143,20 @@ module bcp_ingress_link #(
   assign head_stays_ahead = |(head_select & stays_ahead);
   assign insert_rank_pop  = insert_rank - {{(SLOT_W - 1) {1'b0}}, head_stays_ahead};
 
-  // lowest free slot, the stage never stores into a full sorter
+  // The row is opened in the cycle the stage decides to store, into the
+  // lowest free slot, and the entry becomes valid a cycle later. The stage
+  // never stores into a full sorter, and a slot free then is still free.
   always @* begin
-    insert_slot = {SLOT_W{1'b0}};
+    free_slot = {SLOT_W{1'b0}};
     for (k = DEPTH - 1; k >= 0; k = k - 1) begin
-      if (!valid_reg[k]) insert_slot = k[SLOT_W-1:0];
+      if (!valid_reg[k]) free_slot = k[SLOT_W-1:0];
     end
     for (k = 0; k < DEPTH; k = k + 1) begin
-      insert_select[k] = write & (insert_slot == k[SLOT_W-1:0]);
+      insert_select[k] = insert & ~run_idle & (slot_reg == k[SLOT_W-1:0]);
     end
   end
 
-  assign write = insert & ~run_idle;
+  assign row_write = write & ~run_idle;
 
   // The pop carries the merge's ready and arrives late, so both outcomes are
   // worked out and it selects at the flops.
@@ -186,13 +184,15 @@ module bcp_ingress_link #(
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {DEPTH{1'b0}};
-      fresh_reg <= {DEPTH{1'b0}};
       for (n = 0; n < DEPTH; n = n + 1) rank_reg[n] <= {SLOT_W{1'b0}};
     end else begin
       valid_reg <= valid_next;
-      fresh_reg <= insert_select;
       for (n = 0; n < DEPTH; n = n + 1) rank_reg[n] <= rank_next[n];
     end
+  end
+
+  always @(posedge clk) begin
+    slot_reg <= free_slot;
   end
 
   bcp_ingress_rows #(
@@ -200,8 +200,8 @@ module bcp_ingress_link #(
       .WIDTH(ENTRY_W)
   ) entries (
       .clk    (clk),
-      .wr_en  (write),
-      .wr_addr(insert_slot),
+      .wr_en  (row_write),
+      .wr_addr(free_slot),
       .wr_data(write_entry),
       .rows   (rows)
   );
@@ -278,7 +278,6 @@ module bcp_ingress_link #(
   assign bound_valid = bound_valid_reg;
   assign timed_out   = timed_out_reg;
   assign valid       = valid_reg;
-  assign fresh       = fresh_reg;
   assign empty       = ~|valid_reg;
   assign full        = &valid_reg;
 

@@ -16,7 +16,8 @@ module bcp_ingress_rows #(
 
   // The write data comes from a register outside, loaded at the edge that
   // ends the wr_en cycle and shared with the other links of the group. It is
-  // stable through the next cycle, while the row latch is open.
+  // stable through the next cycle, while the row latch is open, and the row
+  // is read from the cycle after that.
   generate
     if (USE_LATCHES == 0) begin : g_behavioral
       reg [ WIDTH-1:0] memory_reg        [0:DEPTH-1];
