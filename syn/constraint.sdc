@@ -191,7 +191,7 @@ set unit_ports {
     inputs {
       block {rst_n s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr s_apb_pwdata}
       register {cal_done cal_rdata lut_done lut_rdata}
-      count {list_head single_in drop overflow timeout link_error accepted rejected resort_drop
+      count {list_head single_in drop overflow timeout link_error event_link accepted rejected resort_drop
         prompt_pair delayed_pair prompt_multiple delayed_multiple prompt_truncated
         delayed_truncated delay_overflow out_of_range saturated list_lost bus_error_write
         bus_error_read}
