@@ -52,143 +52,143 @@ module bcp_ingress #(
   localparam [TIME_W-1:0] CAP_SPAN = `BCP_SORT_SPAN + `BCP_DISORDER;
 
   // links
-  wire    [        LINKS*TIME_W-1:0] link_bound;
-  wire    [               LINKS-1:0] link_bound_valid;
-  wire    [               LINKS-1:0] link_timed_out;
-  wire    [         LINKS*DEPTH-1:0] link_valid;
-  wire    [   LINKS*DEPTH*KEY_W-1:0] link_keys;
-  wire    [        LINKS*TIME_W-1:0] link_head_time;
-  wire    [         LINKS*KEY_W-1:0] link_head_offset;
-  wire    [               LINKS-1:0] link_empty;
-  wire    [               LINKS-1:0] link_full;
-  wire    [               LINKS-1:0] link_write;
-  wire    [               LINKS-1:0] link_insert;
-  wire    [               LINKS-1:0] link_bound_write;
-  wire    [               LINKS-1:0] link_kept;
-  wire    [               LINKS-1:0] link_hold;
+  wire    [     LINKS*TIME_W-1:0] link_bound;
+  wire    [            LINKS-1:0] link_bound_valid;
+  wire    [            LINKS-1:0] link_timed_out;
+  wire    [      LINKS*DEPTH-1:0] link_valid;
+  wire    [LINKS*DEPTH*KEY_W-1:0] link_keys;
+  wire    [     LINKS*TIME_W-1:0] link_head_time;
+  wire    [      LINKS*KEY_W-1:0] link_head_offset;
+  wire    [            LINKS-1:0] link_empty;
+  wire    [            LINKS-1:0] link_full;
+  wire    [            LINKS-1:0] link_write;
+  wire    [            LINKS-1:0] link_insert;
+  wire    [            LINKS-1:0] link_bound_write;
+  wire    [            LINKS-1:0] link_kept;
+  wire    [            LINKS-1:0] link_hold;
 
   // run state
-  wire    [               LINKS-1:0] link_idle;
-  wire    [               LINKS-1:0] link_active;
-  wire                               run_active;
+  wire    [            LINKS-1:0] link_idle;
+  wire    [            LINKS-1:0] link_active;
+  wire                            run_active;
 
   // pick
-  wire    [               LINKS-1:0] pending;
-  wire    [               LINKS-1:0] candidate;
-  reg     [               LINKS-1:0] pick;
-  reg     [          LINK_SEL_W-1:0] pick_index;
-  reg     [          LINK_SEL_W-1:0] position;
-  wire                               picked;
-  integer                            turn;
-  integer                            link;
+  wire    [            LINKS-1:0] pending;
+  wire    [            LINKS-1:0] candidate;
+  reg     [            LINKS-1:0] pick;
+  reg     [       LINK_SEL_W-1:0] pick_index;
+  reg     [       LINK_SEL_W-1:0] position;
+  wire                            picked;
+  integer                         turn;
+  integer                         link;
 
   // picked link
-  reg     [              TUSER_W-1:0] word_user;
-  reg     [              TDATA_W-1:0] word_data;
-  reg     [               TIME_W-1:0] bound;
-  reg                                bound_valid;
-  reg                                timed_out;
-  reg     [                DEPTH-1:0] valid;
-  reg     [          DEPTH*KEY_W-1:0] keys;
-  reg     [               TIME_W-1:0] head_time;
-  reg     [                KEY_W-1:0] head_offset;
-  reg                                sorter_empty;
-  reg                                sorter_full;
+  reg     [          TUSER_W-1:0] word_user;
+  reg     [          TDATA_W-1:0] word_data;
+  reg     [           TIME_W-1:0] bound;
+  reg                             bound_valid;
+  reg                             timed_out;
+  reg     [            DEPTH-1:0] valid;
+  reg     [      DEPTH*KEY_W-1:0] keys;
+  reg     [           TIME_W-1:0] head_time;
+  reg     [            KEY_W-1:0] head_offset;
+  reg                             sorter_empty;
+  reg                             sorter_full;
 
   // word
-  wire    [                      1:0] word_kind;
-  wire                               word_single;
-  wire                               word_heartbeat;
-  wire                               word_error;
-  wire    [               TIME_W-1:0] word_time;
-  wire    [          `BCP_LINK_W-1:0] word;
+  wire    [                  1:0] word_kind;
+  wire                            word_single;
+  wire                            word_heartbeat;
+  wire                            word_error;
+  wire    [           TIME_W-1:0] word_time;
+  wire    [      `BCP_LINK_W-1:0] word;
 
   // the stage works on the low 32 time bits
   (* maybe_unused *)
-  wire    [                     17:0] unused_word_coarse;
+  wire    [                 17:0] unused_word_coarse;
 
-  wire    [              ENTRY_W-1:0] word_entry;
-  wire    [               TIME_W-1:0] raise_time;
+  wire    [          ENTRY_W-1:0] word_entry;
+  wire    [           TIME_W-1:0] raise_time;
 
   // word against R, B and the earliest entry
-  wire    [       TIME_W-1:RANGE_W] range_high;
+  wire    [     TIME_W-1:RANGE_W] range_high;
 
   // the range check needs only the upper bits of the distance to R
   (* maybe_unused *)
-  wire    [              RANGE_W-1:0] unused_range_low;
+  wire    [          RANGE_W-1:0] unused_range_low;
 
-  wire                               head_due;
-  wire                               head_ahead;
-  wire                               word_in_range;
-  wire    [               TIME_W-1:0] word_delta;
-  wire                               word_late;
-  wire                               word_above_bound;
-  wire                               word_far;
-  wire                               raises_bound;
-  wire    [                GAP_W-1:0] entry_gap;
-  wire                               beyond_span;
-  wire                               beyond_cap;
+  wire                            head_due;
+  wire                            head_ahead;
+  wire                            word_in_range;
+  wire    [           TIME_W-1:0] word_delta;
+  wire                            word_late;
+  wire                            word_above_bound;
+  wire                            word_far;
+  wire                            raises_bound;
+  wire    [            GAP_W-1:0] entry_gap;
+  wire                            beyond_span;
+  wire                            beyond_cap;
 
   // insertion compares
-  reg     [                KEY_W-1:0] stored_key;
-  reg     [                KEY_W-1:0] distance;
-  reg     [                DEPTH-1:0] stays_ahead;
-  integer                            slot;
+  reg     [            KEY_W-1:0] stored_key;
+  reg     [            KEY_W-1:0] distance;
+  reg     [            DEPTH-1:0] stays_ahead;
+  integer                         slot;
 
   // outcome
-  wire                               clock_wait;
-  wire                               checked;
-  wire                               seeding;
-  wire                               single_fits;
-  wire                               heartbeat_fits;
-  wire                               forced;
-  wire                               single_store;
-  wire                               single_wait;
-  wire                               heartbeat_keep;
-  wire                               heartbeat_wait;
-  wire                               word_wait;
-  wire                               word_kept;
-  wire                               word_store;
-  wire                               head_raises;
-  wire                               word_raises;
-  wire                               cap_select;
-  wire                               bound_change;
-  wire    [               TIME_W-1:0] bound_change_value;
-  wire                               single_counted;
-  wire                               single_dropped;
+  wire                            clock_wait;
+  wire                            checked;
+  wire                            seeding;
+  wire                            single_fits;
+  wire                            heartbeat_fits;
+  wire                            forced;
+  wire                            single_store;
+  wire                            single_wait;
+  wire                            heartbeat_keep;
+  wire                            heartbeat_wait;
+  wire                            word_wait;
+  wire                            word_kept;
+  wire                            word_store;
+  wire                            head_raises;
+  wire                            word_raises;
+  wire                            cap_select;
+  wire                            bound_change;
+  wire    [           TIME_W-1:0] bound_change_value;
+  wire                            single_counted;
+  wire                            single_dropped;
 
   // stage registers
-  reg     [          LINK_SEL_W-1:0] last_reg;
-  reg     [               LINKS-1:0] waiting_reg;
-  reg     [               LINKS-1:0] waiting_next;
-  reg     [               LINKS-1:0] outcome_link_reg;
-  reg     [               LINKS-1:0] take_reg;
-  reg                                store_reg;
-  reg                                seed_reg;
-  reg                                bound_write_reg;
-  reg     [               TIME_W-1:0] bound_value_reg;
-  reg                                kept_reg;
-  reg                                single_reg;
-  reg                                drop_reg;
-  reg                                overflow_reg;
-  reg                                error_reg;
-  reg     [                DEPTH-1:0] ahead_reg;
-  reg     [              ENTRY_W-1:0] write_entry_reg;
-  reg     [          LINK_SEL_W-1:0] commit_index;
-  wire                               commit;
+  reg     [       LINK_SEL_W-1:0] last_reg;
+  reg     [            LINKS-1:0] waiting_reg;
+  reg     [            LINKS-1:0] waiting_next;
+  reg     [            LINKS-1:0] outcome_link_reg;
+  reg     [            LINKS-1:0] take_reg;
+  reg                             store_reg;
+  reg                             seed_reg;
+  reg                             bound_write_reg;
+  reg     [           TIME_W-1:0] bound_value_reg;
+  reg                             kept_reg;
+  reg                             single_reg;
+  reg                             drop_reg;
+  reg                             overflow_reg;
+  reg                             error_reg;
+  reg     [            DEPTH-1:0] ahead_reg;
+  reg     [          ENTRY_W-1:0] write_entry_reg;
+  reg     [       LINK_SEL_W-1:0] commit_index;
+  wire                            commit;
 
   // event pulses
-  reg                                single_in_reg;
-  reg                                drop_out_reg;
-  reg                                overflow_out_reg;
-  reg                                link_error_reg;
-  reg     [          LINK_SEL_W-1:0] event_link_reg;
+  reg                             single_in_reg;
+  reg                             drop_out_reg;
+  reg                             overflow_out_reg;
+  reg                             link_error_reg;
+  reg     [       LINK_SEL_W-1:0] event_link_reg;
 
   // each link and the stage take their own copy of the run state
   genvar index;
   generate
     for (index = 0; index < LINKS; index = index + 1) begin : g_state
-      assign link_idle[index] = (run_state[STATE_W*index+:STATE_W] == `BCP_STATE_IDLE);
+      assign link_idle[index]   = (run_state[STATE_W*index+:STATE_W] == `BCP_STATE_IDLE);
       assign link_active[index] = (run_state[STATE_W*index+:STATE_W] == `BCP_STATE_RUNNING);
     end
   endgenerate

@@ -3,38 +3,38 @@
 module bcp_ingress_link #(
     parameter MODULE_ID = 0
 ) (
-    input                                  clk,
-    input                                  rst_n,
-    input                                  run_idle,
-    input                                  run_active,
-    input                                  module_en,
-    input  [           `BCP_TIMEOUT_W-1:0] link_timeout,
-    input                                  us_tick,
-    input                                  write,
-    input                                  insert,
-    input  [                          7:0] insert_ahead,
-    input                                  bound_write,
-    input                                  bound_seed,
-    input  [              `BCP_TIME_W-1:0] bound_value,
-    input                                  kept,
-    input                                  hold,
+    input                                                   clk,
+    input                                                   rst_n,
+    input                                                   run_idle,
+    input                                                   run_active,
+    input                                                   module_en,
+    input  [                            `BCP_TIMEOUT_W-1:0] link_timeout,
+    input                                                   us_tick,
+    input                                                   write,
+    input                                                   insert,
+    input  [                                           7:0] insert_ahead,
+    input                                                   bound_write,
+    input                                                   bound_seed,
+    input  [                               `BCP_TIME_W-1:0] bound_value,
+    input                                                   kept,
+    input                                                   hold,
     input  [`BCP_SORT_TIME_W+`BCP_XTAL_W+`BCP_ENERGY_W-1:0] write_entry,
-    output [              `BCP_TIME_W-1:0] bound,
-    output                                 bound_valid,
-    output                                 timed_out,
-    output [                          7:0] valid,
-    output [       8*`BCP_SORT_TIME_W-1:0] keys,
-    output [              `BCP_TIME_W-1:0] head_time,
-    output [         `BCP_SORT_TIME_W-1:0] head_offset,
-    output                                 empty,
-    output                                 full,
-    output                                 m_valid,
-    output [      `BCP_MERGE_SINGLE_W-1:0] m_single,
-    input                                  m_ready,
-    output [        `BCP_MERGE_TIME_W-1:0] m_bound,
-    output                                 m_bound_valid,
-    output                                 m_closed,
-    output                                 timeout
+    output [                               `BCP_TIME_W-1:0] bound,
+    output                                                  bound_valid,
+    output                                                  timed_out,
+    output [                                           7:0] valid,
+    output [                        8*`BCP_SORT_TIME_W-1:0] keys,
+    output [                               `BCP_TIME_W-1:0] head_time,
+    output [                          `BCP_SORT_TIME_W-1:0] head_offset,
+    output                                                  empty,
+    output                                                  full,
+    output                                                  m_valid,
+    output [                       `BCP_MERGE_SINGLE_W-1:0] m_single,
+    input                                                   m_ready,
+    output [                         `BCP_MERGE_TIME_W-1:0] m_bound,
+    output                                                  m_bound_valid,
+    output                                                  m_closed,
+    output                                                  timeout
 );
 
   localparam TIME_W = `BCP_TIME_W;
@@ -50,56 +50,56 @@ module bcp_ingress_link #(
   localparam [MOD_W-1:0] MODULE_NUMBER = MODULE_ID[MOD_W-1:0];
 
   // order and occupancy
-  reg     [      SLOT_W-1:0] rank_reg        [0:DEPTH-1];
-  reg     [      SLOT_W-1:0] rank_next       [0:DEPTH-1];
-  reg     [      SLOT_W-1:0] rank_stay       [0:DEPTH-1];
-  reg     [      SLOT_W-1:0] rank_pop        [0:DEPTH-1];
-  reg     [       DEPTH-1:0] valid_reg;
-  reg     [       DEPTH-1:0] valid_next;
-  reg     [      SLOT_W-1:0] slot_reg;
+  reg     [       SLOT_W-1:0] rank_reg         [0:DEPTH-1];
+  reg     [       SLOT_W-1:0] rank_next        [0:DEPTH-1];
+  reg     [       SLOT_W-1:0] rank_stay        [0:DEPTH-1];
+  reg     [       SLOT_W-1:0] rank_pop         [0:DEPTH-1];
+  reg     [        DEPTH-1:0] valid_reg;
+  reg     [        DEPTH-1:0] valid_next;
+  reg     [       SLOT_W-1:0] slot_reg;
 
   // entry storage
-  reg     [      SLOT_W-1:0] free_slot;
-  reg     [       DEPTH-1:0] insert_select;
-  wire                       row_write;
+  reg     [       SLOT_W-1:0] free_slot;
+  reg     [        DEPTH-1:0] insert_select;
+  wire                        row_write;
   wire    [DEPTH*ENTRY_W-1:0] rows;
 
   // head
-  reg     [       DEPTH-1:0] head_select;
-  reg     [     ENTRY_W-1:0] head_entry;
-  wire    [       KEY_W-1:0] head_key;
-  wire    [      DATA_W-1:0] head_data;
-  wire                       pop_taken;
-  wire    [       DEPTH-1:0] popped;
-  wire    [       DEPTH-1:0] stays_ahead;
-  reg     [      SLOT_W-1:0] insert_rank;
-  wire    [      SLOT_W-1:0] insert_rank_pop;
-  wire                       head_stays_ahead;
+  reg     [        DEPTH-1:0] head_select;
+  reg     [      ENTRY_W-1:0] head_entry;
+  wire    [        KEY_W-1:0] head_key;
+  wire    [       DATA_W-1:0] head_data;
+  wire                        pop_taken;
+  wire    [        DEPTH-1:0] popped;
+  wire    [        DEPTH-1:0] stays_ahead;
+  reg     [       SLOT_W-1:0] insert_rank;
+  wire    [       SLOT_W-1:0] insert_rank_pop;
+  wire                        head_stays_ahead;
 
   // head against B
-  wire    [         KEY_W:0] head_difference;
-  wire                       head_below;
-  wire                       head_due;
-  wire                       head_ahead;
-  wire    [     UPPER_W-1:0] head_upper;
+  wire    [          KEY_W:0] head_difference;
+  wire                        head_below;
+  wire                        head_due;
+  wire                        head_ahead;
+  wire    [      UPPER_W-1:0] head_upper;
 
   // lane state
-  wire                       lane_open;
-  wire                       lane_closed;
-  reg     [      TIME_W-1:0] bound_reg;
-  reg     [      TIME_W-1:0] bound_next;
-  reg                        bound_valid_reg;
-  reg                        bound_valid_next;
-  reg     [     TIMER_W-1:0] timer_reg;
-  reg     [     TIMER_W-1:0] timer_next;
-  reg                        timed_out_reg;
-  reg                        timed_out_next;
-  reg                        timeout_hit;
-  reg                        timeout_reg;
-  integer                    i;
-  integer                    k;
-  integer                    m;
-  integer                    n;
+  wire                        lane_open;
+  wire                        lane_closed;
+  reg     [       TIME_W-1:0] bound_reg;
+  reg     [       TIME_W-1:0] bound_next;
+  reg                         bound_valid_reg;
+  reg                         bound_valid_next;
+  reg     [      TIMER_W-1:0] timer_reg;
+  reg     [      TIMER_W-1:0] timer_next;
+  reg                         timed_out_reg;
+  reg                         timed_out_next;
+  reg                         timeout_hit;
+  reg                         timeout_reg;
+  integer                     i;
+  integer                     k;
+  integer                     m;
+  integer                     n;
 
   // Head slot and rank-0 read. A row is written in the cycle of its commit,
   // while it is not yet valid, so every valid row has settled.
@@ -111,8 +111,8 @@ module bcp_ingress_link #(
     end
   end
 
-  assign head_key   = head_entry[ENTRY_W-1:DATA_W];
-  assign head_data  = head_entry[DATA_W-1:0];
+  assign head_key = head_entry[ENTRY_W-1:DATA_W];
+  assign head_data = head_entry[DATA_W-1:0];
 
   // Every stored time lies within 131,071 LSB of B, so the 18-bit difference
   // to B is exact as a signed number. The upper bits of the entry are those
@@ -274,12 +274,12 @@ module bcp_ingress_link #(
     end
   endgenerate
 
-  assign bound       = bound_reg;
-  assign bound_valid = bound_valid_reg;
-  assign timed_out   = timed_out_reg;
-  assign valid       = valid_reg;
-  assign empty       = ~|valid_reg;
-  assign full        = &valid_reg;
+  assign bound         = bound_reg;
+  assign bound_valid   = bound_valid_reg;
+  assign timed_out     = timed_out_reg;
+  assign valid         = valid_reg;
+  assign empty         = ~|valid_reg;
+  assign full          = &valid_reg;
 
   // The merge sees the earliest entry once it is due and B otherwise. The
   // bound is meaningless beside a head, because the node compares the head.

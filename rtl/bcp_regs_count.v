@@ -58,7 +58,7 @@ module bcp_regs_count (
   reg     [       GROUP_SUM_W-1:0] overflow_sum_reg;
   reg     [COUNTERS*COUNTER_W-1:0] counter_reg;
   reg     [COUNTERS*COUNTER_W-1:0] counter_next;
-  reg     [         COUNTER_W-1:0] increment           [0:COUNTERS-1];
+  reg     [         COUNTER_W-1:0] increment        [0:COUNTERS-1];
   integer                          counter;
 
   function [GROUP_SUM_W-1:0] count_groups;

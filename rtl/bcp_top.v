@@ -339,9 +339,9 @@ module bcp_top (
     seed_pick_link = {LANES{1'b0}};
     for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
       if (s_axis_tvalid[lane] && module_en[lane] && !s_axis_tuser[TUSER_W*lane+SEED_KIND_BIT]) begin
-        seed_found     = 1'b1;
-        seed_pick      = s_axis_tdata[TDATA_W*lane+:SEED_TIME_W];
-        seed_pick_link = {LANES{1'b0}};
+        seed_found           = 1'b1;
+        seed_pick            = s_axis_tdata[TDATA_W*lane+:SEED_TIME_W];
+        seed_pick_link       = {LANES{1'b0}};
         seed_pick_link[lane] = 1'b1;
       end
     end

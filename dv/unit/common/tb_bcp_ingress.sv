@@ -12,32 +12,32 @@ module tb_bcp_ingress;
   localparam int STATE_W = `BCP_RUN_STATE_W;
   localparam int DISORDER = `BCP_DISORDER;
 
-  logic                           clk;
-  logic                           rst_n;
-  logic [           64*LINKS-1:0] s_axis_tdata;
-  logic [            8*LINKS-1:0] s_axis_tuser;
-  logic [              LINKS-1:0] s_axis_tvalid;
-  logic [              LINKS-1:0] s_axis_tready;
-  logic [        STATE_W-1:0]     run_state;
-  logic [              LINKS-1:0] module_en;
-  logic [            TIMER_W-1:0] link_timeout;
-  logic                           us_tick;
-  logic [        `BCP_TIME_W-1:0] run_clock;
-  logic                           run_clock_valid;
-  logic                           seed_turn;
-  logic [              LINKS-1:0] seed_link;
-  logic [              LINKS-1:0] m_valid;
-  logic [     LINKS*SINGLE_W-1:0] m_single;
-  logic [              LINKS-1:0] m_ready;
-  logic [ LINKS*MERGE_TIME_W-1:0] m_bound;
-  logic [              LINKS-1:0] m_bound_valid;
-  logic [              LINKS-1:0] m_closed;
-  logic                           single_in;
-  logic                           drop;
-  logic                           overflow;
-  logic                           link_error;
-  logic [                    1:0] event_link;
-  logic [              LINKS-1:0] timeout;
+  logic                          clk;
+  logic                          rst_n;
+  logic [          64*LINKS-1:0] s_axis_tdata;
+  logic [           8*LINKS-1:0] s_axis_tuser;
+  logic [             LINKS-1:0] s_axis_tvalid;
+  logic [             LINKS-1:0] s_axis_tready;
+  logic [           STATE_W-1:0] run_state;
+  logic [             LINKS-1:0] module_en;
+  logic [           TIMER_W-1:0] link_timeout;
+  logic                          us_tick;
+  logic [       `BCP_TIME_W-1:0] run_clock;
+  logic                          run_clock_valid;
+  logic                          seed_turn;
+  logic [             LINKS-1:0] seed_link;
+  logic [             LINKS-1:0] m_valid;
+  logic [    LINKS*SINGLE_W-1:0] m_single;
+  logic [             LINKS-1:0] m_ready;
+  logic [LINKS*MERGE_TIME_W-1:0] m_bound;
+  logic [             LINKS-1:0] m_bound_valid;
+  logic [             LINKS-1:0] m_closed;
+  logic                          single_in;
+  logic                          drop;
+  logic                          overflow;
+  logic                          link_error;
+  logic [                   1:0] event_link;
+  logic [             LINKS-1:0] timeout;
 
   initial begin
     clk = 1'b0;
@@ -103,23 +103,23 @@ module tb_bcp_ingress;
         pops[link] <= 0;
       end
     end else begin
-    if (us_tick) ticks <= ticks + 1;
-    for (int link = 0; link < LINKS; link++) begin
-      if (timeout[link]) begin
-        timeouts[link] <= timeouts[link] + 1;
-        ticks_at_timeout[link] <= ticks;
-      end
-      if (rst_n && s_axis_tvalid[link] && s_axis_tready[link] && run_state == `BCP_STATE_RUNNING &&
+      if (us_tick) ticks <= ticks + 1;
+      for (int link = 0; link < LINKS; link++) begin
+        if (timeout[link]) begin
+          timeouts[link] <= timeouts[link] + 1;
+          ticks_at_timeout[link] <= ticks;
+        end
+        if (rst_n && s_axis_tvalid[link] && s_axis_tready[link] && run_state == `BCP_STATE_RUNNING &&
           module_en[link]) begin
-        if (s_axis_tuser[8*link+6+:2] == 2'b00) singles_taken[link] <= singles_taken[link] + 1;
-        if (s_axis_tuser[8*link+7]) errors_taken[link] <= errors_taken[link] + 1;
+          if (s_axis_tuser[8*link+6+:2] == 2'b00) singles_taken[link] <= singles_taken[link] + 1;
+          if (s_axis_tuser[8*link+7]) errors_taken[link] <= errors_taken[link] + 1;
+        end
+        if (m_valid[link] && m_ready[link]) pops[link] <= pops[link] + 1;
       end
-      if (m_valid[link] && m_ready[link]) pops[link] <= pops[link] + 1;
-    end
-    if (single_in) singles_counted[event_link] <= singles_counted[event_link] + 1;
-    if (drop) drops[event_link] <= drops[event_link] + 1;
-    if (link_error) errors_counted[event_link] <= errors_counted[event_link] + 1;
-    if (overflow) overflows <= overflows + 1;
+      if (single_in) singles_counted[event_link] <= singles_counted[event_link] + 1;
+      if (drop) drops[event_link] <= drops[event_link] + 1;
+      if (link_error) errors_counted[event_link] <= errors_counted[event_link] + 1;
+      if (overflow) overflows <= overflows + 1;
     end
     run_clock <= clock_load ? clock_start : run_clock + 32'd1024;
   end
@@ -127,7 +127,7 @@ module tb_bcp_ingress;
   // merge leaves, ready only with a head as the merge does
   always @(negedge clk) begin
     for (int link = 0; link < LINKS; link++)
-      m_ready[link] = m_valid[link] && (!ready_random || $urandom_range(3, 0) != 0);
+    m_ready[link] = m_valid[link] && (!ready_random || $urandom_range(3, 0) != 0);
   end
 
   // One link model each. Singles come at most DISORDER out of order and a
@@ -195,11 +195,23 @@ module tb_bcp_ingress;
 
     for (int link = 0; link < LINKS; link++) begin
       if (timeouts[link] != 1)
-        $fatal(1, "link %0d: %0d timeouts after %0d ticks, limit %0d", link, timeouts[link], ticks,
-               limit);
+        $fatal(
+            1,
+            "link %0d: %0d timeouts after %0d ticks, limit %0d",
+            link,
+            timeouts[link],
+            ticks,
+            limit
+        );
       if (ticks_at_timeout[link] != limit)
-        $fatal(1, "link %0d: timeout after %0d ticks, limit %0d, %s", link, ticks_at_timeout[link],
-               limit, from_reset ? "from reset" : "from run start");
+        $fatal(
+            1,
+            "link %0d: timeout after %0d ticks, limit %0d, %s",
+            link,
+            ticks_at_timeout[link],
+            limit,
+            from_reset ? "from reset" : "from run start"
+        );
       if (!m_closed[link]) $fatal(1, "link %0d: timed-out lane not closed", link);
     end
   endtask
@@ -223,7 +235,7 @@ module tb_bcp_ingress;
     start = 64'h3_0000_0000 + 64'($urandom);
     repeat (2) @(negedge clk);
     clock_start = 32'(start);
-    clock_load = 1'b1;
+    clock_load  = 1'b1;
     @(negedge clk);
     clock_load = 1'b0;
     run_clock_valid = 1'b1;
@@ -247,14 +259,30 @@ module tb_bcp_ingress;
         continue;
       end
       if (singles_counted[link] != singles_taken[link])
-        $fatal(1, "link %0d: %0d singles taken, %0d counted", link, singles_taken[link],
-               singles_counted[link]);
+        $fatal(
+            1,
+            "link %0d: %0d singles taken, %0d counted",
+            link,
+            singles_taken[link],
+            singles_counted[link]
+        );
       if (pops[link] + drops[link] != singles_counted[link])
-        $fatal(1, "link %0d: %0d released and %0d dropped of %0d singles", link, pops[link],
-               drops[link], singles_counted[link]);
+        $fatal(
+            1,
+            "link %0d: %0d released and %0d dropped of %0d singles",
+            link,
+            pops[link],
+            drops[link],
+            singles_counted[link]
+        );
       if (errors_counted[link] != errors_taken[link])
-        $fatal(1, "link %0d: %0d link errors taken, %0d flagged", link, errors_taken[link],
-               errors_counted[link]);
+        $fatal(
+            1,
+            "link %0d: %0d link errors taken, %0d flagged",
+            link,
+            errors_taken[link],
+            errors_counted[link]
+        );
     end
     $display("traffic round %0d: singles %0d %0d %0d %0d, drops %0d, overflows %0d", round,
              singles_counted[0], singles_counted[1], singles_counted[2], singles_counted[3],
