@@ -147,6 +147,10 @@ class bcp_model;
   // register, where the testbench saw it
   longint unsigned leave_at[longint unsigned];
 
+  // the first cycle in which the word of each transfer was offered, where the
+  // testbench saw it
+  longint unsigned offer_at[longint unsigned];
+
   // results per transfer
   bcp_fate_e fate[$];
   longint    xfer_time_u[$];
@@ -326,6 +330,14 @@ class bcp_model;
     return leave_at.exists(key) ? leave_at[key] : xfers[index].cycle + 1;
   endfunction
 
+  // A word that waits on its link holds the timer from the cycle it is
+  // offered. Where the testbench did not see the offer, it is the transfer.
+  function longint unsigned offer_cycle(int index);
+    longint unsigned key;
+    key = xfers[index].cycle * 32 + longint'(xfers[index].lane);
+    return offer_at.exists(key) ? offer_at[key] : xfers[index].cycle;
+  endfunction
+
   // A lane's timer counts microsecond ticks of unknown phase, so a gap is a
   // timeout only beyond LINK_TIMEOUT us and certainly none below LINK_TIMEOUT - 1.
   function int timer_verdict(longint unsigned gap);
@@ -429,7 +441,7 @@ class bcp_model;
       // exact unless the word would be kept.
       verdict = 0;
       idle = idle_since_kept[lane];
-      if (xfers[i].cycle > empty_from[lane]) idle += xfers[i].cycle - empty_from[lane];
+      if (offer_cycle(i) > empty_from[lane]) idle += offer_cycle(i) - empty_from[lane];
       empty_from[lane] = leave_cycle(i);
       idle_since_kept[lane] = idle;
       if (!lane_timed_out[lane]) begin

@@ -84,8 +84,11 @@ class bcp_scoreboard;
   logic [31:0] counter_value[BCP_COUNTERS];
 
   protected longint unsigned leave_at[longint unsigned];
+  protected longint unsigned offer_at[longint unsigned];
   protected longint unsigned held_key[24];
+  protected longint unsigned offered_from[24];
   protected bit   holding[24];
+  protected bit   offering[24];
   protected bit   watching;
   protected bit   servicing;
   protected bit   service_stopped;
@@ -186,7 +189,9 @@ class bcp_scoreboard;
     errors_at_start = env.dram.read_errors + env.dram.write_errors;
     env.start_run();
     foreach (holding[lane]) holding[lane] = 0;
+    foreach (offering[lane]) offering[lane] = 0;
     leave_at.delete();
+    offer_at.delete();
     if (!watching) begin
       watching = 1;
       fork
@@ -208,7 +213,8 @@ class bcp_scoreboard;
 
   // A word is checked in the cycle before its transfer and applied at the
   // transfer, so it leaves the lane in the next cycle whatever tready does
-  // then. A word that had to wait waited on its link, before its transfer.
+  // then. A word that had to wait waited on its link, before its transfer,
+  // so the first cycle it was offered is recorded too.
   protected task watch_lanes();
     forever begin
       logic [BCP_LANES-1:0] valid;
@@ -223,9 +229,15 @@ class bcp_scoreboard;
           leave_at[held_key[lane]] = cycle;
           holding[lane] = 0;
         end
+        if (valid[lane] && !offering[lane]) begin
+          offered_from[lane] = cycle;
+          offering[lane] = 1;
+        end
         if (valid[lane] && ready[lane]) begin
           held_key[lane] = cycle * 32 + lane;
           holding[lane] = 1;
+          offer_at[held_key[lane]] = offered_from[lane];
+          offering[lane] = 0;
         end
       end
     end
@@ -307,6 +319,7 @@ class bcp_scoreboard;
     settings.apply(model);
     model.set_run(run.xfers, run.start_cycle, run.stop_cycle);
     model.leave_at = leave_at;
+    model.offer_at = offer_at;
     model.predict();
     hist.predict(model);
     model.counter[BCP_CNT_BUS_ERRORS] = env.dram.read_errors + env.dram.write_errors -
