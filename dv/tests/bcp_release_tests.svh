@@ -915,10 +915,12 @@ class bcp_test_irq_sources extends bcp_release_test;
   endtask
 
   // Link error words timed against a clear of LINK. The set latency L comes
-  // from the irq pin, then the word is placed so that its set falls one
-  // cycle before, in, and one cycle after the clear.
+  // from the irq pin and the delay from offer to transfer from the same word,
+  // then the word is placed so that its set falls one cycle before, in, and
+  // one cycle after the clear.
   task link_clear_race(int lane);
     longint unsigned planned;
+    longint unsigned taken_after;
     longint unsigned transfer;
     longint unsigned rise;
     longint unsigned clear_edge;
@@ -946,6 +948,7 @@ class bcp_test_irq_sources extends bcp_release_test;
       return;
     end
     link_latency = int'(rise - 2 - transfer);
+    taken_after = transfer - planned;
     bcp_info(name, $sformatf("LINK is set %0d cycles after the error word is taken", link_latency));
     env.write_expect(BCP_REG_IRQ_EN, 0);
 
@@ -961,7 +964,8 @@ class bcp_test_irq_sources extends bcp_release_test;
       env.links[lane].add_error_word(planned);
 
       // the clear issued at edge e completes at e + 3
-      env.wait_cycle(64'(longint'(planned) + 1 + longint'(link_latency) - longint'(wanted) - 3));
+      env.wait_cycle(64'(longint'(planned) + longint'(taken_after) + longint'(link_latency) -
+                         longint'(wanted) - 3));
       env.write_expect(BCP_REG_IRQ_STATUS, 32'(bit_of(LINK)));
       clear_edge = env.apb.last_cycle;
       env.wait_cycles(8);
