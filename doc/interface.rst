@@ -1098,7 +1098,7 @@ draining, and the coincidence unit takes the held levels on its ``gate_in``.
 
 ``bcp_ingress`` (parameter ``GROUP_ID``) is one group of four links:
 ``clk``, ``rst_n``, ``s_axis_tdata[255:0]``, ``s_axis_tuser[31:0]``,
-``s_axis_tvalid[3:0]``, ``s_axis_tready[3:0]``, ``run_state[1:0]``,
+``s_axis_tvalid[3:0]``, ``s_axis_tready[3:0]``, ``run_state[7:0]`` (one copy for each link),
 ``module_en[3:0]``, ``link_timeout[6:0]``, ``us_tick``, ``run_clock[31:0]``,
 ``run_clock_valid``, ``seed_turn``, ``seed_link[3:0]``, and per link
 ``m_valid``, ``m_single[51:0]``, ``m_ready``, ``m_bound[26:0]``,
