@@ -87,14 +87,14 @@ set unit_ports {
   bcp_ingress {
     inputs {
       block {rst_n s_axis_tdata s_axis_tuser s_axis_tvalid}
-      register {run_state module_en link_timeout us_tick run_clock run_clock_valid}
+      register {run_state module_en link_timeout us_tick run_clock run_clock_valid seed_turn
+        seed_link}
       leaf_ready {m_ready}
     }
     outputs {
       gated {s_axis_tready}
       lane_head {m_valid m_single m_bound m_bound_valid m_closed}
-      seed {seed_request seed_time}
-      count {single_in drop overflow timeout link_error}
+      count {single_in drop overflow link_error event_link timeout}
     }
   }
   bcp_merge {
@@ -198,7 +198,7 @@ set unit_ports {
     inputs {
       block {rst_n s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr s_apb_pwdata}
       register {cal_done cal_rdata lut_done lut_rdata}
-      count {list_head single_in drop overflow timeout link_error accepted rejected resort_drop
+      count {list_head single_in drop overflow timeout link_error event_link accepted rejected resort_drop
         prompt_pair delayed_pair prompt_multiple delayed_multiple prompt_truncated
         delayed_truncated delay_overflow out_of_range saturated list_lost bus_error_write
         bus_error_read}
