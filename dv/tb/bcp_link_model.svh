@@ -36,6 +36,7 @@ class bcp_link_model;
 
   // statistics
   int unsigned loaded_singles;
+  int unsigned injected_singles;
   int unsigned produced_singles;
   int unsigned sent_singles;
   int unsigned lost_singles;
@@ -99,6 +100,7 @@ class bcp_link_model;
   endfunction
 
   function void add_word(longint unsigned cycle, logic [71:0] word);
+    if (word[71:70] == BCP_KIND_SINGLE) injected_singles++;
     injections.push_back('{cycle, word});
     injections.sort(injection) with (injection.cycle);
   endfunction

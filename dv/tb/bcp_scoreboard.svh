@@ -527,4 +527,72 @@ class bcp_scoreboard;
   function int unsigned error_count();
     return mismatches;
   endfunction
+
+  // link statistics from which account_links counts
+  protected longint unsigned marked_cycle;
+  protected int unsigned marked_given[BCP_LANES];
+  protected int unsigned marked_sent[BCP_LANES];
+  protected int unsigned marked_lost[BCP_LANES];
+  protected int unsigned marked_held_back[BCP_LANES];
+
+  function void mark_links();
+    marked_cycle = bcp_cycle();
+    foreach (env.links[i]) begin
+      marked_given[i] = env.links[i].loaded_singles + env.links[i].injected_singles;
+      marked_sent[i] = env.links[i].sent_singles;
+      marked_lost[i] = env.links[i].lost_singles;
+      marked_held_back[i] = env.links[i].suppressed_singles;
+    end
+  endfunction
+
+  // Every single given to a link since mark_links was sent, lost in the
+  // link's full buffer or held back by a silence or a dead span, and
+  // SINGLES_IN counts those sent in the run just checked on enabled lanes.
+  // Singles sent outside the run, which the block discards, are allowed only
+  // with idle_words. Returns the singles lost at the link buffers.
+  function int unsigned account_links(bit idle_words = 0);
+    bcp_run_record run;
+    int unsigned in_run[BCP_LANES];
+    int unsigned outside[BCP_LANES];
+    int unsigned counted;
+    int unsigned lost;
+    run = env.last_run();
+    foreach (in_run[i]) begin
+      in_run[i] = 0;
+      outside[i] = 0;
+    end
+    foreach (run.xfers[i])
+      if (run.xfers[i].word[71:70] == BCP_KIND_SINGLE) in_run[run.xfers[i].lane]++;
+    if (idle_words)
+      foreach (env.monitor.xfers[i])
+        if (env.monitor.xfers[i].cycle > marked_cycle && !run.owns(env.monitor.xfers[i].cycle) &&
+            env.monitor.xfers[i].word[71:70] == BCP_KIND_SINGLE)
+          outside[env.monitor.xfers[i].lane]++;
+    counted = 0;
+    lost = 0;
+    foreach (env.links[i]) begin
+      int unsigned given;
+      int unsigned sent;
+      int unsigned lost_here;
+      int unsigned held_back;
+      given = env.links[i].loaded_singles + env.links[i].injected_singles - marked_given[i];
+      sent = env.links[i].sent_singles - marked_sent[i];
+      lost_here = env.links[i].lost_singles - marked_lost[i];
+      held_back = env.links[i].suppressed_singles - marked_held_back[i];
+      if (given != sent + lost_here + held_back)
+        error($sformatf("lane %0d was given %0d singles, sent %0d, lost %0d in its buffer and held back %0d",
+                        i, given, sent, lost_here, held_back));
+      if (in_run[i] + outside[i] != sent)
+        error($sformatf("lane %0d sent %0d singles, %0d of them in the run and %0d outside it", i,
+                        sent, in_run[i], outside[i]));
+      if (settings.module_en[i]) counted += in_run[i];
+      lost += lost_here;
+    end
+    if (counter_value[BCP_CNT_SINGLES_IN] != counted)
+      error($sformatf("SINGLES_IN %0d, the enabled links sent %0d singles in the run",
+                      counter_value[BCP_CNT_SINGLES_IN], counted));
+    bcp_info(name, $sformatf("%0d singles sent on enabled links in the run, %0d lost at the link buffers",
+                             counted, lost));
+    return lost;
+  endfunction
 endclass
