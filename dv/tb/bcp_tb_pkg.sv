@@ -34,6 +34,7 @@ package bcp_tb_pkg;
   `include "../tests/bcp_closure_tests.svh"
   `include "../tests/bcp_cover_tests.svh"
   `include "../tests/bcp_feature_tests.svh"
+  `include "../tests/bcp_group_tests.svh"
   `include "bcp_tests.svh"
 
 endpackage

@@ -86,6 +86,7 @@ function automatic bcp_base_test bcp_create_test(string name, bcp_env env);
       if (test == null) test = bcp_create_closure_test(name, env);
       if (test == null) test = bcp_create_cover_test(name, env);
       if (test == null) test = bcp_create_feature_test(name, env);
+      if (test == null) test = bcp_create_group_test(name, env);
       return test;
     end
   endcase
