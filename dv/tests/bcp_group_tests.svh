@@ -608,10 +608,12 @@ class bcp_test_merge_stall_due_entry extends bcp_group_test;
   endtask
 
   task body();
+    histogram_on();
     play_stall(0, 12);
     env.links[0].max_fill = 0;
     env.links[1].max_fill = 0;
     play_stall(22, 10);
+    hist.enabled = 0;
   endtask
 endclass
 
