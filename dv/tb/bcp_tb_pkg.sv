@@ -36,6 +36,7 @@ package bcp_tb_pkg;
   `include "../tests/bcp_feature_tests.svh"
   `include "../tests/bcp_stall_tests.svh"
   `include "../tests/bcp_gap_tests.svh"
+  `include "../tests/bcp_group_tests.svh"
   `include "bcp_tests.svh"
 
 endpackage
