@@ -39,19 +39,24 @@ ram_2p_128x20_macro := bcp_ram_2p -GDEPTH=128 -GWIDTH=20 $(MACRO_FLAGS)
 ram_2p_64x64_macro := bcp_ram_2p -GDEPTH=64 -GWIDTH=64 $(MACRO_FLAGS)
 calib_backpressure := bcp_calib
 ingress_timeout := bcp_ingress
+# the AXI checker compares 8-bit counts with integer limits
+axi_arbiter := bcp_axi -Wno-WIDTHEXPAND
 
 CONFIGS := latch_rf_8x38 latch_rf_5x7 latch_rf_8x38_latches sorter_8x18 sorter_5x6 \
 	sorter_8x18_ties \
 	fifo_4x20 fifo_2x1 fifo_16x72 \
 	ram_1p_6144x32 ram_1p_200x20 ram_1p_6144x32_macro ram_1p_200x20_macro \
 	ram_1p_256x64_macro ram_2p_128x64 ram_2p_100x12 ram_2p_128x64_macro \
-	ram_2p_128x20_macro ram_2p_64x64_macro calib_backpressure ingress_timeout
+	ram_2p_128x20_macro ram_2p_64x64_macro calib_backpressure ingress_timeout \
+	axi_arbiter
 
 # submodules of a module under test, with their checkers
 USES_bcp_latch_rf := rtl/bcp_clock_gate.v
 USES_bcp_sorter := rtl/bcp_latch_rf.v rtl/bcp_clock_gate.v dv/checkers/bcp_latch_rf_checker.sv
 USES_bcp_calib := rtl/bcp_ram_1p.v rtl/bcp_sorter.v $(USES_bcp_sorter) \
 	dv/checkers/bcp_ram_1p_checker.sv dv/checkers/bcp_sorter_checker.sv
+USES_bcp_axi := rtl/bcp_skid.v rtl/bcp_fifo.v dv/checkers/bcp_skid_checker.sv \
+	dv/checkers/bcp_fifo_checker.sv
 USES_bcp_ingress := rtl/bcp_sorter.v $(USES_bcp_sorter) dv/checkers/bcp_sorter_checker.sv
 
 SOURCES := $(wildcard $(ROOT)/rtl/*.v $(ROOT)/rtl/*.vh $(ROOT)/dv/checkers/*.sv *.sv)
