@@ -17,3 +17,8 @@ formal:
 	@grep -q "^PASS" $(FORMAL_DIR)/hist_prove/status || { echo "formal: hist prove did not pass"; exit 1; }
 	@grep -q "^PASS" $(FORMAL_DIR)/hist_cover/status || { echo "formal: hist cover did not pass"; exit 1; }
 	@echo "formal: 2-slot tracker, exactly-once increments and write-table forwarding proved by k-induction at depth 4, bin arithmetic proved"
+	@$(SBY) --prefix counters ../../formal/counters/counters.sby > counters.log 2>&1 \
+	  || { tail -20 $(FORMAL_DIR)/counters.log; exit 1; }
+	@grep -q "^PASS" $(FORMAL_DIR)/counters_prove/status || { echo "formal: counters prove did not pass"; exit 1; }
+	@grep -q "^PASS" $(FORMAL_DIR)/counters_cover/status || { echo "formal: counters cover did not pass"; exit 1; }
+	@echo "formal: 32-bit counter update modulo 2^32 from any value, 0xFFFFFFFF to 0 included, proved by k-induction at depth 2"
