@@ -41,6 +41,8 @@ calib_backpressure := bcp_calib
 ingress_timeout := bcp_ingress
 # the AXI checker compares 8-bit counts with integer limits
 axi_arbiter := bcp_axi -Wno-WIDTHEXPAND
+# the lane inputs are left open, so that the bench does not follow their form
+regs_count_step := bcp_regs_count -Wno-PINMISSING
 
 CONFIGS := latch_rf_8x38 latch_rf_5x7 latch_rf_8x38_latches sorter_8x18 sorter_5x6 \
 	sorter_8x18_ties \
@@ -48,7 +50,7 @@ CONFIGS := latch_rf_8x38 latch_rf_5x7 latch_rf_8x38_latches sorter_8x18 sorter_5
 	ram_1p_6144x32 ram_1p_200x20 ram_1p_6144x32_macro ram_1p_200x20_macro \
 	ram_1p_256x64_macro ram_2p_128x64 ram_2p_100x12 ram_2p_128x64_macro \
 	ram_2p_128x20_macro ram_2p_64x64_macro calib_backpressure ingress_timeout \
-	axi_arbiter
+	axi_arbiter regs_count_step
 
 # submodules of a module under test, with their checkers
 USES_bcp_latch_rf := rtl/bcp_clock_gate.v
