@@ -266,24 +266,32 @@ def run_one(row):
 
 
 # A kill counts only where the same test passes on the unmutated RTL.
+BASELINE = os.path.join(WORK, "baseline")
+
+
+def baseline_key(name):
+    bench, test, _ = name.split(":")
+    return bench, test if bench == "common" else ""
+
+
+def baseline_build(key):
+    return build(BASELINE, *key)
+
+
+def baseline_check(name, built):
+    ok, log = built
+    if not ok:
+        return "build error", log
+    return execute(BASELINE, *name.split(":"))
+
+
 def baseline(rows, jobs):
-    tree = os.path.join(WORK, "baseline")
-    copy_tree(tree)
+    copy_tree(BASELINE)
     tests = sorted({row["test"] for row in rows})
-
-    def bench_of(name):
-        bench, test, _ = name.split(":")
-        return bench, test if bench == "common" else ""
-
-    def check(name):
-        bench, test, seed = name.split(":")
-        ok, log = built[bench_of(name)]
-        return execute(tree, bench, test, seed) if ok else ("build error", log)
-
-    builds = sorted({bench_of(name) for name in tests})
+    builds = sorted({baseline_key(name) for name in tests})
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        built = dict(zip(builds, pool.map(lambda key: build(tree, *key), builds)))
-        return dict(zip(tests, pool.map(check, tests)))
+        built = dict(zip(builds, pool.map(baseline_build, builds)))
+        return dict(zip(tests, pool.map(lambda name: baseline_check(name, built[baseline_key(name)]), tests)))
 
 
 def prove(row):
@@ -311,8 +319,7 @@ def prove(row):
     return proved, output[-600:]
 
 
-def run(units):
-    rows = [row for row in read_table() if not units or row["unit"] in units]
+def read_waivers():
     waived = {}
     if os.path.exists(WAIVERS):
         with open(WAIVERS) as handle:
@@ -320,36 +327,51 @@ def run(units):
                 fields = line.rstrip("\n").split("\t")
                 if len(fields) == 2 and not line.startswith("#") and fields[0] != "id":
                     waived[fields[0]] = fields[1]
+    return waived
+
+
+def selected_rows(units):
+    rows = [row for row in read_table() if not units or row["unit"] in units]
+    waived = read_waivers()
     if len(waived) > 2:
         sys.exit("mutants: more than two waivers")
     if not rows:
         sys.exit("mutants: no rows to run")
+    return rows, waived
+
+
+def judge(row, waived, reference):
+    """Run one row against its baseline verdict and return its line of the report."""
+    if reference[0] != "passed":
+        verdict, detail = "no baseline", ""
+    else:
+        row, verdict, detail = run_one(row)
+    if verdict == "survived" and row["id"] in waived:
+        proved, log = prove(row)
+        verdict = "waived" if proved else "unproved"
+        detail = waived[row["id"]] if proved else log
+    report = f"{row['id']} {row['unit']:8} {verdict:11} {row['file']}:{row['line']}"
+    if verdict in ("build error", "line gone", "waived", "unproved"):
+        report += "\n" + detail
+    return verdict, report
+
+
+def run(units):
+    rows, waived = selected_rows(units)
     # every job builds a whole testbench, and the machine is shared
     jobs = int(os.environ.get("MUTANT_JOBS", "2"))
-    outcome = {}
     reference = baseline(rows, jobs)
     for name, (verdict, detail) in reference.items():
         if verdict != "passed":
             print(f"baseline {name} {verdict}")
             print(detail)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        usable = [row for row in rows if reference[row["test"]][0] == "passed"]
-        for row in rows:
-            if row not in usable:
-                outcome[row["id"]] = "no baseline"
-                print(f"{row['id']} {row['unit']:8} {'no baseline':11} {row['file']}:{row['line']}")
-        for row, verdict, detail in pool.map(run_one, usable):
-            if verdict == "survived" and row["id"] in waived:
-                proved, log = prove(row)
-                verdict = "waived" if proved else "unproved"
-                detail = waived[row["id"]] if proved else log
-            outcome[row["id"]] = verdict
-            print(f"{row['id']} {row['unit']:8} {verdict:11} {row['file']}:{row['line']}")
-            if verdict in ("build error", "line gone", "waived", "unproved"):
-                print(detail)
-    killed = sum(1 for verdict in outcome.values() if verdict in ("killed", "waived"))
+        outcome = list(pool.map(lambda row: judge(row, waived, reference[row["test"]]), rows))
+    for _, report in outcome:
+        print(report)
+    killed = sum(1 for verdict, _ in outcome if verdict in ("killed", "waived"))
+    waivers = sum(1 for verdict, _ in outcome if verdict == "waived")
     failed = len(outcome) - killed
-    waivers = sum(1 for verdict in outcome.values() if verdict == "waived")
     print(f"mutants: {killed - waivers} killed, {waivers} waived, {failed} not killed")
     return 0 if failed == 0 else 1
 
