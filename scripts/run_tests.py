@@ -44,8 +44,10 @@ BUILD_PRIORITY = 1.0e6
 # The mutant rows wait for the baseline builds, and their chain is the longest
 # after stress48.
 MUTANT_CHAIN = 600.0
-# the common bench builds one binary per configuration
-BUILD_JOBS = 4
+# The common bench builds one small binary per configuration, so make runs
+# several. Every other bench is one Verilator build, which starts the compiler
+# on every core itself, and a -j given to make here would cap it.
+COMMON_JOBS = 4
 # Every bench build compiles on all cores and a large one takes gigabytes, and
 # each mutant builds a whole bench of its own, so only a few run at once.
 GROUP_LIMITS = {"build": 3, "mutant": 4}
@@ -224,7 +226,8 @@ def queue_tests(queue, bench, rows, known, full_output):
         durations.setdefault(key, seconds)
 
     def build(name):
-        code, output, seconds = make(f"-j{BUILD_JOBS}", f"build-{name}", *bench.variables())
+        jobs = [f"-j{COMMON_JOBS}"] if name == "common" else []
+        code, output, seconds = make(*jobs, f"build-{name}", *bench.variables())
         if code != 0:
             say(f"{output[-4000:]}\nFAIL build-{name} ({seconds:.0f} s) at {elapsed()}")
         else:
