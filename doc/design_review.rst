@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design by reviewers who had not written
 it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second reading of the plan added DR-16 to DR-20,
-and the area and timing closure added DR-21 to DR-26. DR-27 is a fault found in
-the RTL after the closure.
+the area and timing closure added DR-21 to DR-26, and the third area round,
+which moved the ingress to groups of four links, added DR-28 to DR-32. DR-27 is
+a fault found in the RTL after the closure.
 Each row gives the failing case, its severity, the fix taken into the
 specification and the test or run that covers it. Tests named without a bench
 are top-level tests of ``dv/tests/tests.list``.
@@ -85,15 +86,15 @@ are top-level tests of ``dv/tests/tests.list``.
      - Every single opens a prompt and a delayed window, so 48 Mcps needs 1.5
        decisions a cycle and one decision a cycle saturates at 32 Mcps.
      - high
-     - One prompt and one delayed decision per cycle. In the cycle of a
-       delayed decision the opener behind the head is retired as well when
-       its window is empty, and the delay buffer reads two openers a cycle
-       from two banks into a six-entry prefetch ring to keep both available.
-       Only windows with pairs use output cycles.
-     - ``stress48`` (64 Mcps burst), coincidence ``throughput``,
-       ``rate_take_all`` and ``rate_take_all_fan``. The burst phase of
-       ``stress48`` still falls short of the offered rate; see the known issues
-       in the README.
+     - Each side examines up to two window starts a cycle, the single at its
+       pointer and the one after it, so a side can pass over a single with an
+       empty window and decide the next in the same cycle. The delay buffer
+       reads two openers a cycle from two banks into a six-entry prefetch ring.
+       Only windows with pairs use output cycles. The unit takes at least 0.95
+       singles a cycle under TAKE_ALL_GOODS.
+     - Coincidence ``rate_take_all`` and ``rate_take_all_fan`` (0.95 a cycle),
+       ``throughput``, and ``stress48``, whose 64 Mcps burst is printed as a
+       figure.
    * - DR-10
      - At 48 Mcps with a 4 ns window and fan 6, randoms and delays alone offer
        8 to 10 M increments/s, more than 8 read-modify-writes serve.
@@ -241,3 +242,49 @@ are top-level tests of ``dv/tests/tests.list``.
      - A gate edge counts as pending from the cycle in which it is seen, and
        the list FIFO is emptied in IDLE.
      - ``gate_drain_sweep``
+   * - DR-28
+     - While the merge stalled on a dead link, a lane held a due entry and
+       heartbeats kept raising its bound. Once the bound lay 2.15 us above the
+       entry, its 18-bit time was rebuilt 4 us late.
+     - high
+     - Every raise of B, by a heartbeat, a single or a forced release, stops
+       at the earliest stored entry plus 131,071 LSB, and the group's word
+       stage keeps that cap. A word that would raise B further waits on its
+       link.
+     - ``merge_stall_due_entry``, ``merge_stall_2us``, ``merge_stall_two_entries``,
+       ``merge_stall_10us``, ``group_span_hold``
+   * - DR-29
+     - Moving only the word checks of each lane into a shared stage left about
+       42,500 um2 a link, so 24 links could not fit 0.72 mm2.
+     - high
+     - The group's word stage reads the picked link's word in place, with no
+       input register per link, runs the insertion compares against that
+       link's keys, and shares one write-data register among the four sorters.
+       The limit is 0.74 mm2 for 24 links.
+     - ``make synth``, ``make synth-unit UNIT=bcp_ingress``
+   * - DR-30
+     - With the seed taken from the lowest enabled link, a dead link 0 left the
+       run without a run clock, and every other link waited and overflowed.
+     - high
+     - The seed is the first word that is not a link error on any enabled link
+       after RUN = 1, the lowest link winning a tie.
+     - ``seed_dead_link0``
+   * - DR-31
+     - A module whose clock trails the others by 10 us stays inside the range
+       check. The merge holds every other lane behind it, their links fill,
+       and more than half of their singles are lost at the link buffers.
+     - medium
+     - The healthy lanes count sorter overflows, whose status bit and
+       interrupt show the fault, and the specification states the case. No
+       lag limit was added, because a downstream stall ages every waiting
+       word alike and would close healthy lanes.
+     - ``module_lagging_10us``, a listed known issue: no sorter overflow is
+       counted, because the span cap keeps the earliest entry of every full
+       sorter due
+   * - DR-32
+     - A TREADY driven straight from a flop of the word stage would take a
+       word in a reset cycle, and the word would be lost uncounted.
+     - low
+     - Every handshake output of the top, the group TREADY included, is gated
+       with rst_n.
+     - ``group_reset_words``, ``reset_all_ports``
