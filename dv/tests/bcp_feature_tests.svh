@@ -510,6 +510,10 @@ class bcp_test_sorter_bursts extends bcp_scored_test;
     random_time_base();
     env.gen.singles_rate = 8.0e6;
     sb.model.model_sorter = 1;
+    // A link takes at most one word every second cycle, so a 16 Mcps burst
+    // that meets a merge stall can fill its link buffer. The model scores the
+    // singles that the links delivered, so overflows and drops stay exact.
+    env.allow_lost_singles = 1;
   endfunction
 
   task body();
