@@ -406,11 +406,13 @@ offered in the drain. A lane offers its earliest entry to the merge while
 that entry is at or below B, and shows B as its bound otherwise.
 
 A module whose clock trails the others by more than the links' buffering (a
-few microseconds) holds the merge behind its bound. The other lanes then fill
-their sorters and force entries out, each forced release being counted in
-SORTER_OVERFLOWS, and their later words wait on their links, where singles are
-lost outside the block once the link buffers are full. SORTER_OVERFLOWS
-rising during a run shows the fault, and firmware can disable the module. The block has no lag limit against R, because a downstream stall ages
+few microseconds) holds the merge behind its bound. The other lanes fill their
+sorters, and their later words wait on their links, where singles are lost
+outside the block once the link buffers are full. Because the span cap keeps
+B within 131,071 LSB of the earliest entry, the earliest entry of a full
+sorter is already due, so no forced release takes place and SORTER_OVERFLOWS
+does not count these waits. No counter or status bit of the block shows this
+case. The block has no lag limit against R, because a downstream stall ages
 every waiting word in the same way and would close healthy lanes.
 
 Merge
