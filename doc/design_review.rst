@@ -274,13 +274,13 @@ are top-level tests of ``dv/tests/tests.list``.
        check. The merge holds every other lane behind it, their links fill,
        and more than half of their singles are lost at the link buffers.
      - medium
-     - The healthy lanes count sorter overflows, whose status bit and
-       interrupt show the fault, and the specification states the case. No
-       lag limit was added, because a downstream stall ages every waiting
-       word alike and would close healthy lanes.
-     - ``module_lagging_10us``, a listed known issue: no sorter overflow is
-       counted, because the span cap keeps the earliest entry of every full
-       sorter due
+     - The specification states the case. The fix planned here, that the
+       healthy lanes count sorter overflows, does not hold: the span cap keeps
+       the earliest entry of every full sorter due, so no release is forced
+       and nothing inside the block shows the fault. No lag limit was added,
+       because a downstream stall ages every waiting word alike and would
+       close healthy lanes. A visible sign of the case is open.
+     - ``module_lagging_10us``, a listed known issue
    * - DR-32
      - A TREADY driven straight from a flop of the word stage would take a
        word in a reset cycle, and the word would be lost uncounted.
