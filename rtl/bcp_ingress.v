@@ -81,6 +81,7 @@ module bcp_ingress #(
   wire                            picked;
   integer                         turn;
   integer                         link;
+  integer                         outcome;
 
   // picked link
   reg     [          TUSER_W-1:0] word_user;
@@ -375,8 +376,8 @@ module bcp_ingress #(
 
   always @* begin
     commit_index = {LINK_SEL_W{1'b0}};
-    for (link = 0; link < LINKS; link = link + 1) begin
-      if (outcome_link_reg[link]) commit_index = commit_index | link[LINK_SEL_W-1:0];
+    for (outcome = 0; outcome < LINKS; outcome = outcome + 1) begin
+      if (outcome_link_reg[outcome]) commit_index = commit_index | outcome[LINK_SEL_W-1:0];
     end
   end
 

@@ -97,6 +97,7 @@ module bcp_ingress_link #(
   reg                         timeout_hit;
   reg                         timeout_reg;
   integer                     i;
+  integer                     j;
   integer                     k;
   integer                     m;
   integer                     n;
@@ -148,11 +149,11 @@ module bcp_ingress_link #(
   // never stores into a full sorter, and a slot free then is still free.
   always @* begin
     free_slot = {SLOT_W{1'b0}};
-    for (k = DEPTH - 1; k >= 0; k = k - 1) begin
-      if (!valid_reg[k]) free_slot = k[SLOT_W-1:0];
+    for (j = DEPTH - 1; j >= 0; j = j - 1) begin
+      if (!valid_reg[j]) free_slot = j[SLOT_W-1:0];
     end
-    for (k = 0; k < DEPTH; k = k + 1) begin
-      insert_select[k] = insert & ~run_idle & (slot_reg == k[SLOT_W-1:0]);
+    for (j = 0; j < DEPTH; j = j + 1) begin
+      insert_select[j] = insert & ~run_idle & (slot_reg == j[SLOT_W-1:0]);
     end
   end
 
