@@ -327,13 +327,22 @@ proc map_settled { vars prefix sets counts library } {
   set figures [mapped_modules $library ${prefix}_stat.json]
   set used [settled_models $sets [abc_wire_loads $log]]
 
+  set order [lmap row [dict get $table rows] { lindex $row 2 }]
   for {set pass 2} {1} {incr pass} {
     set changed [dict create]
     dict for {name modules} $sets {
       set model [wire_load_model $table [set_area $figures $counts $modules]]
-      if { [dict get $used $name] ni [list $model empty] } {
-        dict lappend changed $model [dict get $tags $name]
+      set current [dict get $used $name]
+      if { $current in [list $model empty] } {
+        continue
       }
+      # A set whose area lies near a step of the table can select the
+      # smaller model when mapped with the larger one and the larger when
+      # mapped with the smaller. After the first remap it keeps the larger.
+      if { $pass > 2 && [lsearch $order $model] < [lsearch $order $current] } {
+        continue
+      }
+      dict lappend changed $model [dict get $tags $name]
     }
     if { [dict size $changed] == 0 } {
       break
