@@ -13,9 +13,9 @@ configures and starts it over APB3.
 
    24 x AXI4-Stream
       |
-   [ingress x24] -> [merge tree] -> [calib] -> [coinc] -+-> [lor] -> [hist] -+
-      sorter,        23 nodes       SRAM,      prompt    |                     |
-      bounds                        re-sort    delayed   +-> [list] ----------+-> [axi] -> AXI4 master
+   [ingress 6x4] -> [merge tree] -> [calib] -> [coinc] -+-> [lor] -> [hist] -+
+      word stage,    23 nodes       SRAM,      prompt    |                     |
+      sorters                       re-sort    delayed   +-> [list] ----------+-> [axi] -> AXI4 master
                                                marks, gates
    APB3 <-> [regs]                                   gate_in[3:0] -> [coinc]
 
@@ -322,9 +322,9 @@ its own cycle, and is low while ``rst_n`` is low. A link takes at most one word
 every second cycle, and a group at most one word a cycle. A word offered on a
 link is examined within four cycles, because the round robin passes every
 other link of the group at most once, and it is taken in the next cycle unless
-it must wait. The time at which
-a word is checked is the cycle before its transfer, and R in the checks below is
-R in that cycle.
+it must wait. The exception is the cycle after the seed cycle, in which only the
+seed's link is examined. The time at which a word is checked is the cycle
+before its transfer, and R in the checks below is R in that cycle.
 
 Each lane keeps a bound B, the time below which it will output nothing more. B
 starts undefined at the start of a run and never falls. Every single and
@@ -386,15 +386,24 @@ entry that is due while the merge stalls is never overtaken by later
 heartbeats.
 
 Each lane has a link timer that counts a free-running microsecond tick (64
-cycles). It restarts at the start of a run and on every kept word, and holds
-while a word checked by the word stage waits on the link. When it reaches LINK_TIMEOUT
-(between LINK_TIMEOUT - 1 and LINK_TIMEOUT microseconds after the last kept
-word), the lane times out: its link timeout status bit and interrupt source are
-set, and it is closed for the rest of the run. Later singles on a timed-out lane
-are counted in SINGLES_IN and as dropped, and set its drop status bit, and its
-link error words still set its link error status bit. LINK_TIMEOUT = 0 disables the timer.
-A lane whose MODULE_EN bit is clear is closed from the start of the run, and its
-words are discarded without being counted.
+cycles). It restarts at the start of a run and on every kept word. It does not
+count a tick that falls in a cycle in which the word stage checks the link's
+word or in the cycle after it, nor while a checked word waits on the link, so a
+timeout never meets an outcome that is already registered. When the timer
+reaches LINK_TIMEOUT, the lane times out: its link timeout status bit and
+interrupt source are set, and it is closed for the rest of the run. A link that
+offers no word after its last kept word times out between LINK_TIMEOUT - 1 and
+LINK_TIMEOUT microseconds after that word. Every word that it offers in the
+meantime and that is not kept (a range error, a late single, a stale heartbeat
+or a link error word) can delay the timeout by a tick. A link that offers such
+words at its full rate of one every second cycle does not time out while it
+does so.
+
+Later singles on a timed-out lane are counted in SINGLES_IN and as dropped, and
+set its drop status bit, and its link error words still set its link error
+status bit. LINK_TIMEOUT = 0 disables the timer. A lane whose MODULE_EN bit is
+clear is closed from the start of the run, and its words are discarded without
+being counted.
 
 A closed lane takes no more words into its sorter. Its bound then follows its
 earliest entry, so the entries leave in order, and it reports closed to the
@@ -513,11 +522,12 @@ on when a window is decided.
 
 Rate. The unit holds at most 16 singles that still belong to an undecided
 window or to a pair waiting for the output, and takes a new single only while
-one of these places is free. Windows are decided as the stream bound allows,
-and neither side decides one window for every single it takes. Each side
-considers two singles a cycle as the start of its next window, so it can pass
-over one single and decide a window in the same cycle.
-Under TAKE_ALL_GOODS, with a single offered in every cycle, times rising by a
+one of these places is free. Windows are decided as the stream bound allows.
+The prompt side considers one single a cycle as the start of its next window.
+It passes over a single that opens no prompt window and otherwise decides that
+single's window once it can. The delayed side considers two
+singles a cycle, so it can pass over one single and decide a window in the
+same cycle. Under TAKE_ALL_GOODS, with a single offered in every cycle, times rising by a
 uniform random step of 0 to 2,048 LSB, W = 262, D = 64 coarse ticks and the
 output never backpressured, the unit takes at least 0.95 singles a cycle at
 MIN_MOD_SEP 1 and at MIN_MOD_SEP 6. When a side falls behind, the input is
@@ -535,7 +545,9 @@ Time marks. The coarse time of the run's seed (see Clock, reset and time) is
 T0. Marks fall at the coarse times
 T0 + k x 64,000 (k = 0, 1, ...), every 1 ms, and carry the 40-bit coarse time.
 The key of a mark is its time with a zero fine part. A mark is emitted once the
-stream bound is later than its key plus W. After the merged stream has closed,
+stream bound is later than its key plus W, or earlier while the unit holds its
+input with all 16 places in use, and in either case only after every window
+with an earlier key. After the merged stream has closed,
 no mark beyond the last finite stream bound is emitted. Every mark whose key
 plus W is earlier than the time of the last single of the run is therefore
 emitted. A mark whose key plus W is at or after that time may or may not be
@@ -805,7 +817,9 @@ AXI usage
 
 The list writer uses AWID 0 and bursts of 1 to 16 beats; the histogrammer uses
 AWID 1 and ARID 1 with single beats. AW requests of the two writers are granted
-round-robin per burst, and W data follows AW order. B responses are routed by
+round-robin per burst. When both request in one cycle, the writer that did not
+have the last grant wins, and the list writer wins the first such tie after
+reset. W data follows AW order. B responses are routed by
 BID. Two writes with one AWID to one address must be committed in issue order.
 Every beat has WSTRB all ones. An error response (SLVERR or DECERR) on B or
 R is counted in BUS_ERRORS, sets the BUS_ERROR status bit and raises the
@@ -1073,14 +1087,15 @@ after it happens, and every event of a run has been counted when DONE is set.
 After a drain, SINGLES_IN = ACCEPTED + REJECTED + DROPPED.
 
 Interrupts. IRQ_STATUS bits are sticky and are cleared by writing one. DONE is
-set when a drain ends. LIST_LEVEL is set in every cycle of RUNNING or DRAINING
-in which (LIST_HEAD - LIST_TAIL) mod LIST_SIZE is at or above a non-zero
-LIST_IRQ_LEVEL, and never in IDLE.
+set when a drain ends. LIST_LEVEL is set in every cycle from the second cycle of
+a run to the last cycle of its drain in which (LIST_HEAD - LIST_TAIL) mod
+LIST_SIZE is at or above a non-zero LIST_IRQ_LEVEL, and never in IDLE. The first
+cycle of a run is left out because LIST_HEAD takes LIST_TAIL at its end.
 LIST_LOSS is set when a list word is dropped. LINK is set when a lane times out
 or receives a link error word. DROP is set when a lane drops a word. BUS_ERROR
 is set on an AXI error response. ``irq`` is the OR of IRQ_STATUS AND IRQ_EN,
-registered, so it follows the bits by one cycle. The status masks and the STATUS BUS_ERROR bit clear at the start of
-a run.
+registered, so it follows the bits by one cycle. The status masks and the
+STATUS BUS_ERROR bit clear at the start of a run.
 
 Windows. CAL_DATA and LUT_DATA reach the calibration SRAM and the plane table at
 CAL_ADDR and LUT_ADDR. A read holds ``s_apb_pready`` low for 3 cycles, and a
@@ -1105,7 +1120,7 @@ Concurrent requests
    * - Two lanes offer singles of equal time to one node
      - the lower lane goes first
    * - A list burst and a histogram write request AW in one cycle
-     - granted round-robin per burst; the order is otherwise free
+     - the writer that did not have the last grant goes first, the list writer after reset
    * - A histogram write and a list burst to one address
      - undefined; software keeps the regions apart
    * - An increment for a word whose write awaits its B response
