@@ -86,12 +86,14 @@ are top-level tests of ``dv/tests/tests.list``.
      - Every single opens a prompt and a delayed window, so 48 Mcps needs 1.5
        decisions a cycle and one decision a cycle saturates at 32 Mcps.
      - high
-     - Each side examines up to two window starts a cycle, the single at its
-       pointer and the one after it, so a side can pass over a single with an
-       empty window and decide the next in the same cycle. The delay buffer
-       reads two openers a cycle from two banks into a six-entry prefetch ring.
-       Only windows with pairs use output cycles. The unit takes at least 0.95
-       singles a cycle under TAKE_ALL_GOODS.
+     - The prompt side examines one window start a cycle and decides up to
+       one window. The delayed side examines two, the single at its pointer
+       and the one after it, so it can pass over a single before the next key
+       and decide in the same cycle, and it retires the next opener with the
+       decided one when that opener's window is empty. The delay buffer
+       reads two openers a cycle from two banks into a six-entry prefetch
+       ring. Only windows with pairs use output cycles. The unit takes at least
+       0.95 singles a cycle under TAKE_ALL_GOODS.
      - Coincidence ``rate_take_all`` and ``rate_take_all_fan`` (0.95 a cycle),
        ``throughput``, and ``stress48``, whose 64 Mcps burst is printed as a
        figure.
@@ -260,7 +262,8 @@ are top-level tests of ``dv/tests/tests.list``.
      - The group's word stage reads the picked link's word in place, with no
        input register per link, runs the insertion compares against that
        link's keys, and shares one write-data register among the four sorters.
-       The limit is 0.74 mm2 for 24 links.
+       The limit is 0.74 mm2 for 24 links. With the coincidence unit at 0.28
+       mm2 and the top glue at 0.03 mm2, the limits total 1.95 mm2.
      - ``make synth``, ``make synth-unit UNIT=bcp_ingress``
    * - DR-30
      - With the seed taken from the lowest enabled link, a dead link 0 left the
