@@ -64,9 +64,9 @@ LSB (256 us) of R. The merge compares times modulo 2^27, which is exact while
 the live times in it lie within 2^26 LSB of each other. Entering times can lie
 2^25 LSB apart, and lanes that hold the merge until their link timeouts (120 us
 at most, so two in succession stay under 2^24 LSB) add less than 2^24, so the
-rule holds whenever the link timer is enabled. With LINK_TIMEOUT = 0 a lane that falls silent without
-heartbeats stalls the merge, and words that then wait more than 256 us become
-range errors.
+rule holds whenever the link timer is enabled. With LINK_TIMEOUT = 0 a lane
+that falls silent without heartbeats stalls the merge, and words that then wait
+more than 256 us become range errors.
 
 Ports
 -----
@@ -439,9 +439,10 @@ h when the left side has a head after h, or no head and a bound after h, or is
 closed. The left subtree holds the lower lane numbers, so the merged stream is
 ordered by time, then module number, then arrival order on the link. A node's
 output bound is the earlier of the single held in its output register and the
-effective bounds of its sides that are not closed. A side that is not closed and has no bound leaves the node without a
-bound. A node is closed when both sides are closed and its output register is
-empty. The merge waits until every open lane has a bound.
+effective bounds of its sides that are not closed. A side that is not closed
+and has no bound leaves the node without a bound. A node is closed when both
+sides are closed and its output register is empty. The merge waits until every
+open lane has a bound.
 
 The merged stream never decreases in time. It delivers up to one single a
 cycle.
@@ -493,9 +494,9 @@ opener y covers [t_y + D, t_y + D + W] and examines the first 8 singles in
 stream order whose time is at or after t_y + D. An examined single inside the
 window's time range is a follower unless it is a repeat hit. When a ninth
 single (the next one in stream order after the eight examined, a repeat hit
-included) also lies inside the time range, the window is truncated: it is counted as truncated, it is a
-multiple, and that single and any later ones are ignored by it. A window with
-two or more followers is a multiple.
+included) also lies inside the time range, the window is truncated: it is
+counted as truncated, it is a multiple, and that single and any later ones are
+ignored by it. A window with two or more followers is a multiple.
 
 Pairs. A pair of singles is good when their modules differ and their ring
 distance ``min(|ma - mb|, 24 - |ma - mb|)`` is at least MIN_MOD_SEP.
@@ -525,13 +526,13 @@ window or to a pair waiting for the output, and takes a new single only while
 one of these places is free. Windows are decided as the stream bound allows.
 The prompt side considers one single a cycle as the start of its next window.
 It passes over a single that opens no prompt window and otherwise decides that
-single's window once it can. The delayed side considers two
-singles a cycle, so it can pass over one single and decide a window in the
-same cycle. Under TAKE_ALL_GOODS, with a single offered in every cycle, times rising by a
-uniform random step of 0 to 2,048 LSB, W = 262, D = 64 coarse ticks and the
-output never backpressured, the unit takes at least 0.95 singles a cycle at
-MIN_MOD_SEP 1 and at MIN_MOD_SEP 6. When a side falls behind, the input is
-held and no single is lost.
+single's window once it can. The delayed side considers two singles a cycle, so
+it can pass over one single and decide a window in the same cycle. Under
+TAKE_ALL_GOODS, with a single offered in every cycle, times rising by a uniform
+random step of 0 to 2,048 LSB, W = 262, D = 64 coarse ticks and the output
+never backpressured, the unit takes at least 0.95 singles a cycle at
+MIN_MOD_SEP 1 and at MIN_MOD_SEP 6. When a side falls behind, the input is held
+and no single is lost.
 
 Tokens. The coincidence output is a stream of list words (see below) ordered by
 key. The key of a prompt pair is t_o, of a delayed pair t_y + D, and of a time
@@ -542,17 +543,17 @@ crystal first, called A), dt = t_B - t_A with the opener's time taken as t_y + D
 for a delayed pair, and both calibrated energies.
 
 Time marks. The coarse time of the run's seed (see Clock, reset and time) is
-T0. Marks fall at the coarse times
-T0 + k x 64,000 (k = 0, 1, ...), every 1 ms, and carry the 40-bit coarse time.
-The key of a mark is its time with a zero fine part. A mark is emitted once the
-stream bound is later than its key plus W, or earlier while the unit holds its
-input with all 16 places in use, and in either case only after every window
-with an earlier key. After the merged stream has closed,
-no mark beyond the last finite stream bound is emitted. Every mark whose key
-plus W is earlier than the time of the last single of the run is therefore
-emitted. A mark whose key plus W is at or after that time may or may not be
-emitted, depending on the order in which lanes close. Such marks keep key
-order among the other words, and once one is left out no later one follows.
+T0. Marks fall at the coarse times T0 + k x 64,000 (k = 0, 1, ...), every 1 ms,
+and carry the 40-bit coarse time, which wraps modulo 2^40 like the detectors'
+own. The key of a mark is its time with a zero fine part. A mark is emitted
+once the stream bound is later than its key plus W, or earlier while the unit
+holds its input with all 16 places in use, and in either case only after every
+window with an earlier key. After the merged stream has closed, no mark beyond
+the last finite stream bound is emitted. Every mark whose key plus W is earlier
+than the time of the last single of the run is therefore emitted. A mark whose
+key plus W is at or after that time may or may not be emitted, depending on the
+order in which lanes close. Such marks keep key order among the other words,
+and once one is left out no later one follows.
 
 Gate words. Each ``gate_in`` input passes a two-flop synchronizer. A change of
 an input is sampled at the first rising edge of ``clk`` at which the input has
@@ -658,10 +659,10 @@ words waiting and the beats left to the next 128-byte boundary (at most 16). A
 burst goes out when it can reach that boundary, or, while draining, once the
 coincidence unit has finished. A burst is held whole while it would make the
 issue pointer reach or pass LIST_TAIL, so equal pointers always mean an empty
-ring and the ring holds at most LIST_SIZE - 8 bytes of unread words. The issue pointer
-advances when the burst's AW is accepted, so several bursts can be in flight.
-LIST_HEAD advances past a burst when its B response returns, in issue order,
-whether or not the response is an error.
+ring and the ring holds at most LIST_SIZE - 8 bytes of unread words. The issue
+pointer advances when the burst's AW is accepted, so several bursts can be in
+flight. LIST_HEAD advances past a burst when its B response returns, in issue
+order, whether or not the response is an error.
 
 Software reads the words from LIST_TAIL up to LIST_HEAD and then writes
 LIST_TAIL. LIST_TAIL may be written at any time, with a multiple of 8 below
@@ -800,8 +801,9 @@ gathered for that word, counts them in SATURATED and skips its write, so with
 read errors the final bins of the words concerned depend on timing. A write
 error is counted in BUS_ERRORS. The increments of that write are lost without a
 count in SATURATED unless a later write of the same word took its data, so with
-write errors too the final bins of the word depend on timing. Delays never subtract in SEPARATE mode. The
-histogram must be cleared by software before a run.
+write errors too the final bins of the word depend on timing. Delays never
+subtract in SEPARATE mode. The histogram must be cleared by software before a
+run.
 
 Histogram rate. The histogrammer keeps up to 8 words in read-modify-write and
 queues up to 32 increments ahead of them. With 40-cycle reads and 30 % random
@@ -1097,13 +1099,13 @@ is set on an AXI error response. ``irq`` is the OR of IRQ_STATUS AND IRQ_EN,
 registered, so it follows the bits by one cycle. The status masks and the
 STATUS BUS_ERROR bit clear at the start of a run.
 
-Windows. CAL_DATA and LUT_DATA reach the calibration SRAM and the plane table at
-CAL_ADDR and LUT_ADDR. A read holds ``s_apb_pready`` low for 3 cycles, and a
+Windows. CAL_DATA and LUT_DATA reach the calibration SRAM and the plane table
+at CAL_ADDR and LUT_ADDR. A read holds ``s_apb_pready`` low for 3 cycles, and a
 write completes without wait states while the table write finishes behind it.
 The unused upper bits of CAL_DATA and LUT_DATA are ignored on write and read as
 zero, and the offset read from CAL_DATA is not sign-extended. CAL_ADDR and
-LUT_ADDR can be read at any time. A window access outside IDLE gets PSLVERR and leaves the address
-unchanged.
+LUT_ADDR can be read at any time. A window access outside IDLE gets PSLVERR and
+leaves the address unchanged.
 
 Concurrent requests
 -------------------
@@ -1170,12 +1172,12 @@ of its own and records a change seen in the cycle that starts at edge m when
 S + 5 <= m and its run state is not IDLE. Together these give the rule of Gate
 words at the block's pins.
 
-``bcp_ingress`` (parameter ``GROUP_ID``) is one group of four links:
-``clk``, ``rst_n``, ``s_axis_tdata[255:0]``, ``s_axis_tuser[31:0]``,
-``s_axis_tvalid[3:0]``, ``s_axis_tready[3:0]``, ``run_state[7:0]`` (one copy for each link),
-``module_en[3:0]``, ``link_timeout[6:0]``, ``us_tick``, ``run_clock[31:0]``,
-``run_clock_valid``, ``seed_turn``, ``seed_link[3:0]``, and per link
-``m_valid``, ``m_single[51:0]``, ``m_ready``, ``m_bound[26:0]``,
+``bcp_ingress`` (parameter ``GROUP_ID``) is one group of four links: ``clk``,
+``rst_n``, ``s_axis_tdata[255:0]``, ``s_axis_tuser[31:0]``,
+``s_axis_tvalid[3:0]``, ``s_axis_tready[3:0]``, ``run_state[7:0]`` (one copy
+for each link), ``module_en[3:0]``, ``link_timeout[6:0]``, ``us_tick``,
+``run_clock[31:0]``, ``run_clock_valid``, ``seed_turn``, ``seed_link[3:0]``,
+and per link ``m_valid``, ``m_single[51:0]``, ``m_ready``, ``m_bound[26:0]``,
 ``m_bound_valid`` and ``m_closed`` (four of each, link 4 x ``GROUP_ID`` + i at
 index i), the group's event pulses ``single_in``, ``drop``, ``overflow`` and
 ``link_error`` with ``event_link[1:0]``, the link they belong to, and the
