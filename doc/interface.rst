@@ -826,7 +826,7 @@ BID. Two writes with one AWID to one address must be committed in issue order.
 Every beat has WSTRB all ones. An error response (SLVERR or DECERR) on B or
 R is counted in BUS_ERRORS, sets the BUS_ERROR status bit and raises the
 BUS_ERROR interrupt source. No burst crosses a 4 KB boundary. The block keeps
-at most 4 list bursts and 8 histogram writes in flight.
+at most 4 list bursts, 8 histogram writes and 8 histogram reads in flight.
 
 Registers
 ---------
