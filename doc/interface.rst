@@ -318,13 +318,14 @@ its outcome applied. A word that must wait is not taken. It stays on its link
 and is checked again at the link's next turn, so it holds up only its own link.
 
 ``s_axis_tready`` is driven from flops, never depends on the offered word in
-its own cycle, and is low while ``rst_n`` is low. A link takes at most one word
-every second cycle, and a group at most one word a cycle. A word offered on a
-link is examined within four cycles, because the round robin passes every
-other link of the group at most once, and it is taken in the next cycle unless
-it must wait. The exception is the cycle after the seed cycle, in which only the
-seed's link is examined. The time at which a word is checked is the cycle
-before its transfer, and R in the checks below is R in that cycle.
+its own cycle, and is low while ``rst_n`` is low. While RUNNING, an enabled
+link takes at most one word every second cycle, and a group at most one word a
+cycle. A word offered on a link is examined within four cycles, because the
+round robin passes every other link of the group at most once, and it is taken
+in the next cycle unless it must wait. The exception is the cycle after the
+seed cycle, in which only the seed's link is examined. The time at which a word
+is checked is the cycle before its transfer, and R in the checks below is R in
+that cycle.
 
 Each lane keeps a bound B, the time below which it will output nothing more. B
 starts undefined at the start of a run and never falls. Every single and
