@@ -415,6 +415,12 @@ taken in the first cycle of DRAINING and discarded uncounted, like every word
 offered in the drain. A lane offers its earliest entry to the merge while
 that entry is at or below B, and shows B as its bound otherwise.
 
+The block must lose none of 2 million singles, at a link or inside it, while
+the 24 modules send 48 Mcps in all as Poisson traffic with bursts to 4 Mcps a
+module and 256 ns disorder, and the memory returns read data 40 cycles after
+the request and holds every AXI ready low at random 30 % of the time. A single
+is lost at a link when it finds the link's buffer of 16 words full.
+
 A module whose clock trails the others by more than the links' buffering (a
 few microseconds) holds the merge behind its bound. The other lanes fill their
 sorters, and their later words wait on their links, where singles are lost
@@ -606,6 +612,13 @@ PROMPT_TRUNCATED and DELAYED_TRUNCATED count truncated windows.
 DELAY_OVERFLOWS counts singles that found the delay buffer full. The delay
 buffer holds about 49 openers at 48 Mcps with D = 1 us, so a testbench expects
 no overflow in normal traffic.
+
+Delayed count. Under TAKE_ALL_GOODS and with singles that carry no time
+correlation, the expected DELAYS is 2 tau sum(N_i N_j) / T. Here N_i is the
+number of accepted singles of module i, T is the time that the run's singles
+span, tau is (W + 1) LSB, and the sum runs over the module pairs i < j whose
+ring distance is at least MIN_MOD_SEP. In a run of 2 million such singles DELAYS
+must lie within 5 % of it.
 
 List words
 ----------
