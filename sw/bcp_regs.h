@@ -182,7 +182,7 @@
 #define BCP_LIST_SIZE_ALIGN            128u
 #define BCP_LIST_TAIL_ALIGN            8u
 
-/* list words, 64 bits, type in bits 63..61; an event has bit 63 clear */
+/* list words, type in bits 63..61, bit 63 clear for an event */
 #define BCP_WORD_TYPE_SHIFT            61u
 #define BCP_WORD_TYPE_MASK             0x7u
 #define BCP_WORD_TYPE_MARK             0x4u
@@ -191,7 +191,7 @@
 #define BCP_WORD_EVENT_SHIFT           63u
 #define BCP_WORD_DELAYED_SHIFT         62u
 
-/* event word, crystal A is the lower global crystal, dt = t(B) - t(A) signed */
+/* event word, crystal A the lower global crystal, dt = t(B) - t(A) signed */
 #define BCP_EVENT_XTAL_A_SHIFT         49u
 #define BCP_EVENT_XTAL_B_SHIFT         36u
 #define BCP_EVENT_XTAL_MASK            0x1FFFu
@@ -201,16 +201,16 @@
 #define BCP_EVENT_ENERGY_B_SHIFT       0u
 #define BCP_EVENT_ENERGY_MASK          0xFFFu
 
-/* time mark and gate words, 40-bit coarse time in bits 39..0 */
+/* time mark and gate words, coarse time in bits 39..0 */
 #define BCP_WORD_COARSE_MASK           0xFFFFFFFFFFull
 #define BCP_GATE_INPUT_SHIFT           40u
 #define BCP_GATE_INPUT_MASK            0x3u
 #define BCP_GATE_LEVEL_SHIFT           42u
 
-/* loss marker, words lost in bits 31..0 */
+/* loss marker, words lost */
 #define BCP_LOSS_COUNT_MASK            0xFFFFFFFFu
 
-/* histogram words, bin b of a word in bits 16 * (b % 4) + 15 .. 16 * (b % 4) */
+/* histogram words, bin b in bits 16 * (b % 4) + 15 .. 16 * (b % 4) */
 #define BCP_HIST_BINS_PER_WORD         4u
 #define BCP_HIST_BIN_BITS              16u
 #define BCP_HIST_VIEWS                 192u
