@@ -32,7 +32,8 @@ tb-run: $(TB_DIR)/Vbcp_tb_top
 # Gate-level build of the flat netlist in build/gl. Only the port-level
 # checkers are bound, as the units and their ports do not exist in a flat
 # netlist. The C++ is compiled at -O1, because the default optimization of
-# several hundred thousand gates takes far longer than the run it saves.
+# several hundred thousand gates takes far longer than the run it saves. The
+# start-up code (OPT_SLOW) runs once, so it is compiled at -O0.
 GL_TB_DIR ?= $(BUILD_DIR)/gl/tb
 GL_TB_JOBS ?= 2
 GL_TB_SOURCES := dv/tb/bcp_tb_if.sv dv/tb/bcp_monitor_pkg.sv dv/tb/bcp_tb_pkg.sv \
@@ -41,7 +42,7 @@ GL_TB_SOURCES := dv/tb/bcp_tb_if.sv dv/tb/bcp_monitor_pkg.sv dv/tb/bcp_tb_pkg.sv
 GL_TB_DEPS := $(GL_TB_SOURCES) $(wildcard dv/tb/*.svh dv/tests/*.svh) $(wildcard rtl/*.vh)
 
 GL_TB_VERILATOR = verilator --binary --timing --assert -j $(GL_TB_JOBS) --quiet-stats \
-	-MAKEFLAGS "-s OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+	-MAKEFLAGS "-s OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	--timescale 1ns/100fs -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY \
 	--x-assign unique --x-initial unique +define+BCP_GATE_LEVEL \
 	-Irtl -Idv/tb --top-module bcp_tb_top -Mdir $(GL_TB_DIR) $(if $(TB_TRACE),--trace-fst)
