@@ -553,10 +553,14 @@ class bcp_hist_scoreboard;
     foreach (model.final_words[addr]) begin
       logic [63:0] seen;
       logic [63:0] start;
+      logic [31:0] offset;
       int set;
       seen = env.dram.peek(addr);
       start = model.initial_word(addr);
-      set = 64'(32'(addr) - model.base) >= model.set_bytes() ? 1 : 0;
+
+      // a word of a region that wraps past 2^32 lies below HIST_BASE
+      offset = 32'(addr) - model.base;
+      set = 64'(offset) >= model.set_bytes() ? 1 : 0;
       if (loose_words.exists(addr)) begin
         words_loose++;
         for (int lane = 0; lane < 4; lane++)
