@@ -37,6 +37,7 @@ package bcp_tb_pkg;
   `include "../tests/bcp_stall_tests.svh"
   `include "../tests/bcp_gap_tests.svh"
   `include "../tests/bcp_group_tests.svh"
+  `include "../tests/bcp_edge_tests.svh"
   `include "bcp_tests.svh"
 
 endpackage
