@@ -14,7 +14,8 @@ endclass
 
 // Singles whose time differences are multiples of 2^16 LSB plus less than W,
 // at DELAY_OFS 64 (D = 2^16 LSB) and 128, against windows and repeat hits
-// compared on fewer time bits than the full difference needs.
+// compared on fewer time bits than the full difference needs, then delayed
+// windows that start after the 32-bit time wraps.
 class bcp_test_time_aliases extends bcp_scored_test;
   function new(bcp_env env);
     super.new(env, "time_aliases");
@@ -22,7 +23,7 @@ class bcp_test_time_aliases extends bcp_scored_test;
   endfunction
 
   task body();
-    play_cases('{"narrow_alias_64", "narrow_alias_128"});
+    play_cases('{"narrow_alias_64", "narrow_alias_128", "delayed_wrap"});
   endtask
 endclass
 
@@ -570,6 +571,57 @@ class bcp_test_seed_disabled_lanes extends bcp_scored_test;
   endtask
 endclass
 
+// KILL_MULTIPLES and MAX_ENERGY near the scanner's rate with many multiples,
+// scored in full by the model. W at its top and DELAY_OFS at its bottom put
+// prompt and delayed multiples into the same cycles, so both sides want the
+// energy comparison at once.
+class bcp_test_policy_rate_mix extends bcp_scored_test;
+  typedef struct {
+    int  policy;
+    int  coinc_win;
+    int  delay_ofs;
+    int  min_mod_sep;
+    real rate;
+    int  multiple_percent;
+  } mix_t;
+
+  function new(bcp_env env);
+    super.new(env, "policy_rate_mix");
+    cycle_budget = 80_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    sb.model.model_sorter = 1;
+    sb.settings.e_lo = 150;
+    env.allow_lost_singles = 1;
+  endfunction
+
+  task body();
+    mix_t mixes[$];
+    mixes = '{'{2, 1048, 2, 3, 44.0e6, 30}, '{1, 1048, 2, 3, 44.0e6, 30},
+              '{2, 262, 64, 6, 44.0e6, 20}, '{1, 600, 128, 0, 40.0e6, 40}};
+    foreach (mixes[i]) begin
+      sb.settings.policy = mixes[i].policy;
+      sb.settings.coinc_win = mixes[i].coinc_win;
+      sb.settings.delay_ofs = mixes[i].delay_ofs;
+      sb.settings.min_mod_sep = mixes[i].min_mod_sep;
+      env.gen.singles_rate = mixes[i].rate;
+      env.gen.multiple_percent = mixes[i].multiple_percent;
+      env.gen.multiple_window = real'(mixes[i].coinc_win);
+      sb.mark_links();
+      scored_random_run(5_000, $sformatf("policy %0d W %0d D %0d sep %0d at %0.0f Mcps",
+                                         mixes[i].policy, mixes[i].coinc_win,
+                                         mixes[i].delay_ofs, mixes[i].min_mod_sep,
+                                         mixes[i].rate / 1.0e6));
+      void'(sb.account_links(1));
+      if (sb.counter_value[BCP_CNT_PROMPT_MULTIPLES] == 0 ||
+          sb.counter_value[BCP_CNT_DELAYED_MULTIPLES] == 0)
+        bcp_error(name, "a run without prompt or delayed multiples");
+    end
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_edge_test(string name, bcp_env env);
   case (name)
     "policy_edges": begin
@@ -578,6 +630,10 @@ function automatic bcp_base_test bcp_create_edge_test(string name, bcp_env env);
     end
     "time_aliases": begin
       bcp_test_time_aliases test = new(env);
+      return test;
+    end
+    "policy_rate_mix": begin
+      bcp_test_policy_rate_mix test = new(env);
       return test;
     end
     "run_edge_sweep": begin
