@@ -56,6 +56,7 @@ class bcp_scoreboard;
   logic [31:0] tail = 0;
   logic [31:0] head = 0;
   logic [63:0] observed[$];
+  bit          observed_failed[$];
   int unsigned reads;
   int unsigned max_unread;
   bit          full_seen;
@@ -68,6 +69,12 @@ class bcp_scoreboard;
   bit expect_no_overflow = 1;
   bit check_status_bits = 1;
   bit allow_list_loss = 0;
+
+  // Ring offsets whose bursts get an error response. Their words never
+  // reach memory, so each stands for one expected word without a value.
+  longint unsigned failed_offset = 0;
+  longint unsigned failed_bytes = 0;
+  int unsigned failed_words;
 
   // words of the unchecked inputs are kept aside for the test
   logic [3:0]      gate_inputs_unchecked = '0;
@@ -178,6 +185,7 @@ class bcp_scoreboard;
   // RUN = 1 with software reading the ring alongside
   task start_run(logic [31:0] run_word = 32'd1);
     observed.delete();
+    observed_failed.delete();
     gates.delete();
     unread.delete();
     beats_seen = env.dram.beats.size();
@@ -293,11 +301,17 @@ class bcp_scoreboard;
     if (read_limit != 0 && count > read_limit) count = read_limit;
     for (int unsigned i = 0; i < count; i++) begin
       longint unsigned offset;
+      bit failed;
       offset = (tail + 8 * i) % settings.list_size;
-      if (!unread.exists(offset))
+      failed = offset - failed_offset < failed_bytes;
+      if (failed && unread.exists(offset))
+        error($sformatf("ring offset %0h was written by a burst that got an error response",
+                        offset));
+      else if (!failed && !unread.exists(offset))
         error($sformatf("ring offset %0h lies below LIST_HEAD but was never written", offset));
       unread.delete(offset);
       observed.push_back(env.dram.peek(settings.list_base + offset));
+      observed_failed.push_back(failed);
     end
     reads++;
     if (count != 0) begin
@@ -367,9 +381,15 @@ class bcp_scoreboard;
     next = 0;
     mark_missing = 0;
     failures = 0;
+    failed_words = 0;
     foreach (observed[i]) begin
       logic [63:0] word;
       word = observed[i];
+      if (observed_failed[i]) begin
+        failed_words++;
+        next++;
+        continue;
+      end
       case (word[63:61])
         3'b101: begin
           gates.push_back(word);

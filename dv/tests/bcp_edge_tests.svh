@@ -622,6 +622,59 @@ class bcp_test_policy_rate_mix extends bcp_scored_test;
   endtask
 endclass
 
+// List bursts into one 128-byte block of a 1 KB ring get SLVERR on B. Their
+// words are lost, LIST_HEAD must still pass them in issue order while the
+// ring wraps several times, and every other word is scored in its place by
+// the model. BUS_ERRORS counts the failed bursts, and STATUS, IRQ_STATUS and
+// irq show BUS_ERROR until the next run starts.
+class bcp_test_list_write_errors extends bcp_scored_test;
+  function new(bcp_env env);
+    super.new(env, "list_write_errors");
+    cycle_budget = 80_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 10.0e6;
+    sb.settings.list_size = 1024;
+  endfunction
+
+  task body();
+    int unsigned errors_before;
+    int unsigned failed_bursts;
+    logic [31:0] value;
+
+    sb.failed_offset = 384;
+    sb.failed_bytes = 128;
+    env.dram.add_write_error_range(64'(sb.settings.list_base) + sb.failed_offset,
+                                   sb.failed_bytes);
+    errors_before = env.dram.write_errors;
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'h3F);
+    env.write_expect(BCP_REG_IRQ_EN, 32'h20);
+    scored_random_run(6_000, "list bursts into ring offsets 384 to 511 fail");
+    env.dram.clear_error_ranges();
+    failed_bursts = env.dram.write_errors - errors_before;
+    bcp_info(name, $sformatf("%0d list bursts failed, %0d words lost in them, %0d words read",
+                             failed_bursts, sb.failed_words, sb.observed.size()));
+    if (failed_bursts == 0 || sb.failed_words == 0 || sb.observed.size() < 3 * 128)
+      bcp_error(name, "the run did not wrap the ring through the failing block");
+    sb.failed_bytes = 0;
+
+    sb.read(BCP_REG_STATUS, value);
+    if (!value[3]) bcp_error(name, $sformatf("STATUS %h without BUS_ERROR", value));
+    sb.read(BCP_REG_IRQ_STATUS, value);
+    if (!value[5]) bcp_error(name, $sformatf("IRQ_STATUS %h without BUS_ERROR", value));
+    if (env.sys.cb.irq !== 1'b1) bcp_error(name, "irq low with BUS_ERROR enabled");
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'h3F);
+    env.write_expect(BCP_REG_IRQ_EN, 32'h0);
+
+    // a clean run clears STATUS.BUS_ERROR at its start
+    scored_random_run(2_000, "after the failed bursts");
+    sb.read(BCP_REG_STATUS, value);
+    if (value[3]) bcp_error(name, $sformatf("STATUS %h keeps BUS_ERROR into a clean run", value));
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_edge_test(string name, bcp_env env);
   case (name)
     "policy_edges": begin
@@ -650,6 +703,10 @@ function automatic bcp_base_test bcp_create_edge_test(string name, bcp_env env);
     end
     "seed_disabled_lanes": begin
       bcp_test_seed_disabled_lanes test = new(env);
+      return test;
+    end
+    "list_write_errors": begin
+      bcp_test_list_write_errors test = new(env);
       return test;
     end
     "reset_run_start": begin
