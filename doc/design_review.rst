@@ -5,8 +5,8 @@ The architecture was reviewed before design by reviewers who had not written
 it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second reading of the plan added DR-16 to DR-20,
 the area and timing closure added DR-21 to DR-26, and the third area round,
-which moved the ingress to groups of four links, added DR-28 to DR-32. DR-27 is
-a fault found in the RTL after the closure.
+which moved the ingress to groups of four links, added DR-28 to DR-32. DR-27 and
+DR-33 are faults found in the RTL after the closure.
 Each row gives the failing case, its severity, the fix taken into the
 specification and the test or run that covers it. Tests named without a bench
 are top-level tests of ``dv/tests/tests.list``.
@@ -288,3 +288,15 @@ are top-level tests of ``dv/tests/tests.list``.
      - Every handshake output of the top, the group TREADY included, is gated
        with rst_n.
      - ``group_reset_words``, ``reset_all_ports``
+   * - DR-33
+     - The link timer held in every cycle in which the word stage picked or
+       committed a word of the link. A link that offered a word that was
+       never kept (a range error, a link error word or a stale heartbeat) on
+       every second cycle held its timer for good, so its lane never timed
+       out and held the merge while the fault lasted.
+     - high
+     - The timer holds only while a checked word waits on the link. A tick in
+       the pick cycle of a word is applied in its commit cycle, where it is
+       lost if the word is kept or waits and counts if it is discarded.
+     - ``faulty_link_timeout``, ``link_timeout_timing``, ``ingress_timeout``
+       (common bench)

@@ -387,10 +387,17 @@ heartbeats.
 
 Each lane has a link timer that counts a free-running microsecond tick (64
 cycles). It restarts at the start of a run and on every kept word, and holds
-while a word checked by the word stage waits on the link. When it reaches LINK_TIMEOUT
-(between LINK_TIMEOUT - 1 and LINK_TIMEOUT microseconds after the last kept
-word), the lane times out: its link timeout status bit and interrupt source are
-set, and it is closed for the rest of the run. Later singles on a timed-out lane
+while a word checked by the word stage waits on the link. All other ticks
+count, whatever the link offers. A tick that falls in the cycle in which a
+word is picked takes effect in the next cycle, when the outcome is applied. It
+is lost if the word is kept or must wait, and it counts if the word is
+discarded. When the timer reaches LINK_TIMEOUT, the lane times out. Its link
+timeout status bit and interrupt source are set, and it is closed for the rest
+of the run. The timeout falls between LINK_TIMEOUT - 1 and LINK_TIMEOUT
+microseconds after the transfer of the last kept word, plus the time that
+words waited on the link and one cycle when the last tick fell in a pick
+cycle. Words that are not kept (range errors, link error words, stale
+heartbeats) delay it by no more than that. Later singles on a timed-out lane
 are counted in SINGLES_IN and as dropped, and set its drop status bit, and its
 link error words still set its link error status bit. LINK_TIMEOUT = 0 disables the timer.
 A lane whose MODULE_EN bit is clear is closed from the start of the run, and its

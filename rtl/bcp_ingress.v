@@ -385,7 +385,7 @@ module bcp_ingress #(
   assign link_insert      = outcome_link_reg & {LINKS{commit & store_reg}};
   assign link_bound_write = outcome_link_reg & {LINKS{commit & bound_write_reg}};
   assign link_kept        = outcome_link_reg & {LINKS{commit & kept_reg}};
-  assign link_hold        = waiting_reg | outcome_link_reg | pick;
+  assign link_hold        = waiting_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -423,6 +423,7 @@ module bcp_ingress #(
           .bound_value  (bound_value_reg),
           .kept         (link_kept[index]),
           .hold         (link_hold[index]),
+          .pick         (pick[index]),
           .write_entry  (write_entry_reg),
           .bound        (link_bound[TIME_W*index+:TIME_W]),
           .bound_valid  (link_bound_valid[index]),

@@ -18,6 +18,7 @@ module bcp_ingress_link #(
     input  [                               `BCP_TIME_W-1:0] bound_value,
     input                                                   kept,
     input                                                   hold,
+    input                                                   pick,
     input  [`BCP_SORT_TIME_W+`BCP_XTAL_W+`BCP_ENERGY_W-1:0] write_entry,
     output [                               `BCP_TIME_W-1:0] bound,
     output                                                  bound_valid,
@@ -94,6 +95,8 @@ module bcp_ingress_link #(
   reg     [      TIMER_W-1:0] timer_next;
   reg                         timed_out_reg;
   reg                         timed_out_next;
+  reg                         tick_reg;
+  reg                         tick_next;
   reg                         timeout_hit;
   reg                         timeout_reg;
   integer                     i;
@@ -227,10 +230,13 @@ module bcp_ingress_link #(
     end
   end
 
-  // link timer
+  // A tick in the cycle a word is picked is carried to the next cycle, where
+  // the word's outcome is applied. It is dropped if the word is kept or must
+  // wait, and counts if the word is discarded.
   always @* begin
     timer_next     = timer_reg;
     timed_out_next = timed_out_reg;
+    tick_next      = 1'b0;
     timeout_hit    = 1'b0;
 
     if (run_idle) begin
@@ -239,7 +245,9 @@ module bcp_ingress_link #(
     end else if (lane_open) begin
       if (kept) begin
         timer_next = {TIMER_W{1'b0}};
-      end else if (~hold & us_tick) begin
+      end else if (pick & ~hold) begin
+        tick_next = us_tick;
+      end else if (~hold & (us_tick | tick_reg)) begin
         timer_next = timer_reg + 1'b1;
         if ((link_timeout != {TIMER_W{1'b0}}) && (timer_next == link_timeout)) begin
           timed_out_next = 1'b1;
@@ -255,11 +263,13 @@ module bcp_ingress_link #(
       timer_reg       <= {TIMER_W{1'b0}};
       timed_out_reg   <= 1'b0;
       timeout_reg     <= 1'b0;
+      tick_reg        <= 1'b0;
     end else begin
       bound_valid_reg <= bound_valid_next;
       timer_reg       <= timer_next;
       timed_out_reg   <= timed_out_next;
       timeout_reg     <= timeout_hit;
+      tick_reg        <= tick_next;
     end
   end
 

@@ -60,6 +60,7 @@ class bcp_link_model;
   protected logic [49:0] offset = '0;
   protected span_t silences[$];
   protected span_t dead_spans[$];
+  protected span_t error_spans[$];
   protected jump_t jumps[$];
   protected injection_t injections[$];
 
@@ -92,6 +93,11 @@ class bcp_link_model;
 
   function void add_dead(longint unsigned first, longint unsigned last = 64'hFFFF_FFFF_FFFF_FFFF);
     dead_spans.push_back('{first, last});
+  endfunction
+
+  // a faulty module keeps its buffer full of link error words, dead or not
+  function void add_error_stream(longint unsigned first, longint unsigned last);
+    error_spans.push_back('{first, last});
   endfunction
 
   function void add_clock_jump(longint unsigned cycle, longint delta);
@@ -186,6 +192,9 @@ class bcp_link_model;
           end
         end
       end
+
+      if (in_span(error_spans, cycle))
+        while (produce({BCP_KIND_ERROR_A, 6'($urandom), bcp_urandom64()})) busy = 1;
 
       while (pending.size() != 0 && pending[0].due < horizon) begin
         pending_t entry;

@@ -330,25 +330,26 @@ class bcp_model;
     return leave_at.exists(key) ? leave_at[key] : xfers[index].cycle + 1;
   endfunction
 
-  // A word that waits on its link holds the timer from the cycle it is
-  // offered. Where the testbench did not see the offer, it is the transfer.
+  // The first cycle a word was offered. Where the testbench did not see the
+  // offer, it is the transfer.
   function longint unsigned offer_cycle(int index);
     longint unsigned key;
     key = xfers[index].cycle * 32 + longint'(xfers[index].lane);
     return offer_at.exists(key) ? offer_at[key] : xfers[index].cycle;
   endfunction
 
-  // A lane's timer counts microsecond ticks of unknown phase, so a gap is a
-  // timeout only beyond LINK_TIMEOUT us and certainly none below LINK_TIMEOUT - 1.
-  function int timer_verdict(longint unsigned gap);
-    longint unsigned low;
-    longint unsigned high;
+  // The timer counts microsecond ticks of unknown phase. With between low and
+  // high cycles counted, a lane has certainly timed out once low passes
+  // LINK_TIMEOUT us, and certainly not while high stays below LINK_TIMEOUT - 1.
+  function int timer_verdict(longint unsigned low, longint unsigned high);
+    longint unsigned first;
+    longint unsigned last;
     if (link_timeout == 0) return 0;
-    low = longint'(link_timeout - 1) * 64;
-    high = longint'(link_timeout) * 64 + 4;
-    low = low > 4 ? low - 4 : 0;
-    if (gap > high) return 1;
-    if (gap >= low) return -1;
+    first = longint'(link_timeout - 1) * 64;
+    last = longint'(link_timeout) * 64 + 4;
+    first = first > 4 ? first - 4 : 0;
+    if (low > last) return 1;
+    if (high >= first) return -1;
     return 0;
   endfunction
 
@@ -390,7 +391,8 @@ class bcp_model;
     bit          lane_seeded[24];
     longint      bound_u[24];
     bit          lane_timed_out[24];
-    longint unsigned idle_since_kept[24];
+    longint unsigned idle_low[24];
+    longint unsigned idle_high[24];
     longint unsigned empty_from[24];
     longint      held[24][$];
 
@@ -398,7 +400,8 @@ class bcp_model;
       lane_seeded[lane] = 0;
       bound_u[lane] = 0;
       lane_timed_out[lane] = 0;
-      idle_since_kept[lane] = 0;
+      idle_low[lane] = 0;
+      idle_high[lane] = 0;
       empty_from[lane] = start_cycle;
     end
 
@@ -421,7 +424,10 @@ class bcp_model;
       bcp_fate_e   outcome;
       int          verdict;
       int          in_range;
-      longint unsigned idle;
+      longint unsigned stay;
+      bit          direct;
+      longint unsigned ahead_low;
+      longint unsigned ahead_high;
 
       lane = xfers[i].lane;
       word = xfers[i].word;
@@ -436,16 +442,27 @@ class bcp_model;
         continue;
       end
 
-      // The timer runs only while the input register is empty. A word inside
-      // the uncertain band is judged as if the lane were still open. That is
-      // exact unless the word would be kept.
-      verdict = 0;
-      idle = idle_since_kept[lane];
-      if (offer_cycle(i) > empty_from[lane]) idle += offer_cycle(i) - empty_from[lane];
+      // The timer counts every cycle after the last kept word except those
+      // in which a checked word waits. A word is checked within four cycles
+      // of its offer and taken in the next unless it waits, and a word that
+      // waits is checked at least twice, so it stays four cycles or more and
+      // a stay of more than five means that it waited. A link error word
+      // never waits, and neither does a range error once R is known. A word
+      // inside the uncertain band is judged as if the lane were still open,
+      // which is exact unless the word is kept.
+      stay = leave_cycle(i) - offer_cycle(i);
+      direct = kind[1] || stay <= 3 ||
+          (offer_cycle(i) > xfers[seed_xfer].cycle + 1 && range_verdict(i, time_u) == 0);
+      ahead_low = direct && stay > 2 ? stay - 2 : 0;
+      ahead_high = direct ? ahead_low : stay <= 5 ? stay - 2 : 3;
+      if (offer_cycle(i) > empty_from[lane]) begin
+        idle_low[lane] += offer_cycle(i) - empty_from[lane];
+        idle_high[lane] += offer_cycle(i) - empty_from[lane];
+      end
       empty_from[lane] = leave_cycle(i);
-      idle_since_kept[lane] = idle;
+      verdict = 0;
       if (!lane_timed_out[lane]) begin
-        verdict = timer_verdict(idle);
+        verdict = timer_verdict(idle_low[lane] + ahead_low, idle_high[lane] + ahead_high);
         if (verdict > 0) begin
           lane_timed_out[lane] = 1;
           timeout_status[lane] = 1'b1;
@@ -456,6 +473,10 @@ class bcp_model;
           link_error_status_free[lane] = 1'b1;
         end
       end
+
+      // a word that waited counts the cycles before its first check and its transfer
+      idle_low[lane] += direct ? stay : 1;
+      idle_high[lane] += direct || stay <= 5 ? stay : 4;
 
       if (kind == BCP_KIND_SINGLE) counter[BCP_CNT_SINGLES_IN]++;
 
@@ -522,7 +543,8 @@ class bcp_model;
       case (outcome)
         BCP_FATE_STORED, BCP_FATE_HEARTBEAT: begin
           if (verdict < 0) ambiguous_timeouts++;
-          idle_since_kept[lane] = 0;
+          idle_low[lane] = 0;
+          idle_high[lane] = 0;
           if (!any_kept || time_u > max_kept_u) max_kept_u = time_u;
           any_kept = 1;
         end
@@ -536,18 +558,18 @@ class bcp_model;
       xfer_time_u.push_back(time_u);
       lane_bound_u.push_back(bound_u[lane]);
       if (trace)
-        $display("model: cycle %0d lane %0d left %0d idle %0d time %0d bound %0d %s", xfers[i].cycle,
-                 lane, leave_cycle(i), idle, time_u, bound_u[lane], outcome.name());
+        $display("model: cycle %0d lane %0d left %0d idle %0d to %0d time %0d bound %0d %s",
+                 xfers[i].cycle, lane, leave_cycle(i), idle_low[lane], idle_high[lane], time_u,
+                 bound_u[lane], outcome.name());
     end
 
     // quiet lanes up to the drain
     for (int lane = 0; lane < 24; lane++) begin
       int verdict;
-      longint unsigned idle;
+      longint unsigned quiet;
       if (!module_en[lane] || lane_timed_out[lane]) continue;
-      idle = idle_since_kept[lane];
-      if (stop_cycle > empty_from[lane]) idle += stop_cycle - empty_from[lane];
-      verdict = timer_verdict(idle);
+      quiet = stop_cycle > empty_from[lane] ? stop_cycle - empty_from[lane] : 0;
+      verdict = timer_verdict(idle_low[lane] + quiet, idle_high[lane] + quiet);
       if (verdict < 0) timeout_status_free[lane] = 1'b1;
       if (verdict > 0) timeout_status[lane] = 1'b1;
     end

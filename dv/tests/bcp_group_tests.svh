@@ -617,6 +617,129 @@ class bcp_test_merge_stall_due_entry extends bcp_group_test;
   endtask
 endclass
 
+// DR-33: in one group, one link offers a link error word on every cycle it
+// can and another a range error, while the group's other two modules are
+// disabled and the other groups run normal traffic. The two links are then
+// picked in turn, each in every second cycle, and neither word may hold the
+// link timer, so both lanes time out within the window after their last kept
+// word and release the merge.
+class bcp_test_faulty_link_timeout extends bcp_group_test;
+  localparam int TIMEOUT = 3;
+
+  function new(bcp_env env);
+    super.new(env, "faulty_link_timeout");
+    cycle_budget = 40_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    env.gen.singles_rate = 8.0e6;
+    sb.settings.link_timeout = TIMEOUT;
+  endfunction
+
+  // last transfer of the lane that was not a link error
+  function longint unsigned last_word(int lane);
+    longint unsigned last;
+    last = 0;
+    foreach (env.monitor.xfers[i])
+      if (env.monitor.xfers[i].lane == lane && !env.monitor.xfers[i].word[71] &&
+          env.monitor.xfers[i].cycle > last)
+        last = env.monitor.xfers[i].cycle;
+    return last;
+  endfunction
+
+  task body();
+    longint unsigned now;
+    longint unsigned last;
+    logic [31:0] value;
+    logic [31:0] early;
+    logic [31:0] late;
+    logic [BCP_LANES-1:0] faulty_lanes;
+    int faulty;
+    int jumping;
+    int period;
+    int closed_singles;
+
+    group = $urandom_range(5, 0);
+    faulty = 4 * group + $urandom_range(3, 0);
+    jumping = 4 * group + (faulty + $urandom_range(3, 1)) % 4;
+    faulty_lanes = 24'(1) << faulty | 24'(1) << jumping;
+    period = env.links[jumping].heartbeat_period;
+    sb.settings.module_en = ~group_lanes(group) | faulty_lanes;
+    env.write_expect(BCP_REG_IRQ_STATUS, 32'h3F);
+    env.write_expect(BCP_REG_IRQ_EN, 32'h08);
+    sb.load_settings();
+    sb.start_run();
+    now = bcp_cycle();
+
+    // Link errors back to back, then normal words on the closed lane. The
+    // stream stops first, so that the buffer drains before the singles come.
+    env.links[faulty].add_dead(now + 1_000, now + 3_000);
+    env.links[faulty].add_error_stream(now + 1_000, now + 2_950);
+
+    // a 2 ms clock jump, then a heartbeat every cycle
+    env.links[jumping].add_clock_jump(now + 1_000, 64'sd131_072_000);
+    env.links[jumping].add_silence(now + 1_000, now + 6_000);
+    start_traffic(6_000);
+    env.wait_cycle(now + 1_000);
+    env.links[jumping].heartbeat_period = 1;
+
+    env.wait_cycle(now + 1_040);
+    last = last_word(faulty);
+    if (last + 64 < now + 1_000 || last > now + 1_040)
+      bcp_fail($sformatf("lane %0d sent its last word at cycle %0d", faulty, last - now));
+    env.wait_cycle(last + (TIMEOUT - 1) * 64 - 8);
+    sb.read(BCP_REG_TIMEOUT_STATUS, value);
+    if (value[faulty])
+      bcp_error(name, $sformatf("lane %0d timed out within %0d us of its last kept word", faulty,
+                                TIMEOUT - 1));
+    env.wait_cycle(last + TIMEOUT * 64 + 12);
+    sb.read(BCP_REG_TIMEOUT_STATUS, value);
+    if (!value[faulty])
+      bcp_error(name, $sformatf("lane %0d not timed out %0d us after its last kept word", faulty,
+                                TIMEOUT));
+    sb.read(BCP_REG_IRQ_STATUS, value);
+    if (!value[3]) bcp_error(name, $sformatf("IRQ_STATUS %h without LINK", value));
+    env.wait_cycles(2);
+    if (env.sys.cb.irq !== 1'b1) bcp_error(name, "irq low with LINK set and enabled");
+
+    // the range errors follow at most 16 words that were still kept
+    env.wait_cycle(now + 1_000 + 32 + TIMEOUT * 64 + 12);
+    sb.read(BCP_REG_TIMEOUT_STATUS, value);
+    if (value[BCP_LANES-1:0] != faulty_lanes)
+      bcp_error(name, $sformatf("TIMEOUT_STATUS %h with lanes %0d and %0d faulty", value, faulty,
+                                jumping));
+
+    // both lanes closed, so pairs flow while the faults last
+    env.wait_cycle(now + 1_500);
+    sb.read(BCP_REG_PROMPTS, early);
+    env.wait_cycle(now + 2_900);
+    sb.read(BCP_REG_PROMPTS, late);
+    if (late <= early)
+      bcp_error(name, $sformatf("PROMPTS stayed at %0d while lanes %0d and %0d were faulty", early,
+                                faulty, jumping));
+
+    env.wait_cycle(now + 5_000);
+    env.links[jumping].heartbeat_period = period;
+    env.wait_cycle(now + 6_064);
+    sb.finish_run();
+    sb.check_run("faulty links");
+    env.write_expect(BCP_REG_IRQ_EN, 32'h0);
+
+    if (sb.model.timeout_status != faulty_lanes)
+      bcp_error(name, $sformatf("timeouts predicted on %h, expected lanes %0d and %0d",
+                                sb.model.timeout_status, faulty, jumping));
+    closed_singles = 0;
+    foreach (sb.model.xfers[i])
+      if (sb.model.xfers[i].lane == faulty && sb.model.fate[i] == BCP_FATE_TIMED_OUT &&
+          sb.model.xfers[i].word[71:70] == BCP_KIND_SINGLE)
+        closed_singles++;
+    if (closed_singles == 0)
+      bcp_error(name, $sformatf("no single reached lane %0d after its timeout", faulty));
+    expect_links_whole(~faulty_lanes);
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_group_test(string name, bcp_env env);
   case (name)
     "group_span_hold": begin
@@ -641,6 +764,10 @@ function automatic bcp_base_test bcp_create_group_test(string name, bcp_env env)
     end
     "merge_stall_due_entry": begin
       bcp_test_merge_stall_due_entry test = new(env);
+      return test;
+    end
+    "faulty_link_timeout": begin
+      bcp_test_faulty_link_timeout test = new(env);
       return test;
     end
     default: return null;
