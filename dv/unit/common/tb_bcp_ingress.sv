@@ -169,8 +169,10 @@ module tb_bcp_ingress;
   end
 
   // A silent link must time out after exactly link_timeout ticks, counted
-  // from reset release or from the run start, whichever came last.
-  task automatic silent_round(bit from_reset, int limit);
+  // from reset release or from the run start, whichever came last. A link
+  // that offers a link error word in every cycle is taken in every second
+  // cycle and must time out alike.
+  task automatic silent_round(bit from_reset, int limit, bit errors);
     if (from_reset) begin
       rst_n = 1'b0;
       run_state = `BCP_STATE_RUNNING;
@@ -182,6 +184,8 @@ module tb_bcp_ingress;
       run_state = `BCP_STATE_RUNNING;
     end
     link_timeout = TIMER_W'(limit);
+    s_axis_tuser[7:6] = 2'b10;
+    s_axis_tvalid[0] = errors;
     clear_counts = 1'b1;
     @(negedge clk);
     clear_counts = 1'b0;
@@ -192,6 +196,12 @@ module tb_bcp_ingress;
       us_tick = 1'b0;
       repeat ($urandom_range(6, 2)) @(negedge clk);
     end
+    if (errors) begin
+      do @(posedge clk); while (!s_axis_tready[0]);
+      #1;
+    end
+    s_axis_tvalid[0] = 1'b0;
+    s_axis_tuser[7:6] = 2'b00;
 
     for (int link = 0; link < LINKS; link++) begin
       if (timeouts[link] != 1)
@@ -312,7 +322,7 @@ module tb_bcp_ingress;
     ready_random = 1'b0;
 
     for (int round = 0; round < ROUNDS; round++)
-    silent_round(round % 2 == 0, $urandom_range(round < 4 ? 3 : 127, 1));
+    silent_round(round % 2 == 0, $urandom_range(round < 4 ? 3 : 127, 1), round % 4 >= 2);
 
     for (int round = 0; round < TRAFFIC_ROUNDS; round++) traffic_round(round);
 
