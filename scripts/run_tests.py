@@ -32,7 +32,9 @@ MUTANT_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.list")
 EXCLUSIONS = os.path.join("dv", "coverage", "exclusions.tsv")
 BUILD = "build"
 COVERAGE_BUILD = os.path.join("build", "coverage")
-COVERAGE_FLAGS = "--coverage-line --coverage-user"
+# mk/coverage.vlt keeps the line points to rtl/, which is all the report reads,
+# because the points of the testbench cost build and run time.
+COVERAGE_FLAGS = f"--coverage-line --coverage-user {os.path.join(ROOT, 'mk', 'coverage.vlt')}"
 # stress48 needs up to 20 minutes on the coverage build and about 15 on the
 # plain one, so both get the same limit with room for a loaded machine
 TEST_TIMEOUT = 2700
