@@ -8,6 +8,11 @@ BENCH_BINARY_coinc = $(BUILD_DIR)/unit_coinc/Vtb_coinc
 BENCH_BINARY_hist = $(BUILD_DIR)/unit_hist/Vtb_hist
 BENCH_BINARY_common = $(BUILD_DIR)/common/$(TEST)/Vtb
 
+# Verilator puts the sequential logic of the top bench into a few functions of
+# ten thousand lines and more, and the compiler takes minutes for each. Split
+# into smaller functions, they compile faster and spread over the build jobs.
+TB_VERILATOR += --output-split-cfuncs 2000
+
 # COVERAGE_FILE names the coverage data of one run
 COVERAGE_FILE ?=
 
