@@ -35,9 +35,12 @@ COVERAGE_BUILD = os.path.join("build", "coverage")
 # mk/coverage.vlt keeps the line points to rtl/, which is all the report reads,
 # because the points of the testbench cost build and run time.
 COVERAGE_FLAGS = f"--coverage-line --coverage-user {os.path.join(ROOT, 'mk', 'coverage.vlt')}"
-# stress48 needs up to 20 minutes on the coverage build and about 15 on the
-# plain one, so both get the same limit with room for a loaded machine
-TEST_TIMEOUT = 2700
+# A test may use 45 minutes of processor time, which leaves stress48 room on
+# either build. A shared machine can stretch that to several times as much wall
+# time, so the wall limit is three times longer and only catches a test that
+# waits without running.
+TEST_CPU_LIMIT = 2700
+TEST_TIMEOUT = 3 * TEST_CPU_LIMIT
 # Without the durations of an earlier run in build/, stress48 would start
 # wherever it falls in the list, and it alone sets the length of a CI run.
 LONG_RUNS = {"top-stress48-1": 1200.0}
@@ -75,12 +78,15 @@ def read_rows(path):
     return rows
 
 
-def make(*targets, timeout=None):
+def make(*targets, timeout=None, cpu_limit=None):
     started = time.time()
+    command = ["make", "-s", *targets]
+    if cpu_limit:
+        command = ["sh", "-c", f'ulimit -t {cpu_limit} && exec "$@"', "sh", *command]
     # make runs in its own process group, because a time-out that stopped make
     # alone would leave the simulator running
     process = subprocess.Popen(
-        ["make", "-s", *targets],
+        command,
         cwd=ROOT,
         stdout=subprocess.PIPE,
         stderr=subprocess.STDOUT,
@@ -204,7 +210,7 @@ def run_test(bench, row):
         if os.path.exists(bench.data_path(row)):
             os.remove(bench.data_path(row))
         settings.append(f"COVERAGE_FILE={bench.data_path(row)}")
-    code, output, seconds = make("run-one", *settings, timeout=bench.timeout)
+    code, output, seconds = make("run-one", *settings, timeout=bench.timeout, cpu_limit=TEST_CPU_LIMIT)
     with open(bench.log_path(row), "w") as handle:
         handle.write(output)
     passed = code == 0 and f"TEST {test} PASSED" in output
