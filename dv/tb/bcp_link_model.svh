@@ -57,6 +57,7 @@ class bcp_link_model;
   protected logic [71:0] buffer[$];
   protected bit heartbeat_started;
   protected longint unsigned last_heartbeat_cycle;
+  protected longint unsigned last_take_cycle;
   protected logic [49:0] offset = '0;
   protected span_t silences[$];
   protected span_t dead_spans[$];
@@ -127,6 +128,20 @@ class bcp_link_model;
         lost_heartbeats, sent_other, lost_other, max_fill, pending.size(), buffer.size());
   endfunction
 
+  protected function string buffer_note(longint unsigned cycle);
+    int unsigned singles;
+    int unsigned heartbeats;
+    singles = 0;
+    heartbeats = 0;
+    foreach (buffer[i]) begin
+      if (buffer[i][71:70] == BCP_KIND_SINGLE) singles++;
+      else if (buffer[i][71:70] == BCP_KIND_HEARTBEAT) heartbeats++;
+    end
+    return $sformatf("%0d singles and %0d heartbeats buffered, last word taken at cycle %0d (%0d cycles before), oldest word at time %0d",
+                     singles, heartbeats, last_take_cycle, cycle - last_take_cycle,
+                     buffer.size() != 0 ? buffer[0][49:0] : 0);
+  endfunction
+
   protected function bit in_span(const ref span_t spans[$], input longint unsigned cycle);
     foreach (spans[i]) if (cycle >= spans[i].first && cycle < spans[i].last) return 1;
     return 0;
@@ -160,6 +175,7 @@ class bcp_link_model;
     if (out_valid && ready) begin
       logic [71:0] word;
       word = buffer.pop_front();
+      last_take_cycle = cycle;
       case (word[71:70])
         BCP_KIND_SINGLE: sent_singles++;
         BCP_KIND_HEARTBEAT: sent_heartbeats++;
@@ -202,8 +218,8 @@ class bcp_link_model;
           if (!produce(bcp_single_word(single))) begin
             lost_singles++;
             lost.push_back(entry.single);
-            bcp_info("link", $sformatf("lane %0d buffer full, lost single at time %0d", lane,
-                                       entry.single.time50));
+            bcp_info("link", $sformatf("lane %0d buffer full, lost single at time %0d, %s", lane,
+                                       entry.single.time50, buffer_note(cycle)));
           end
         end
       end

@@ -1705,6 +1705,7 @@ class bcp_test_stress48 extends bcp_release_test;
   int unsigned     loss_words;
   logic [31:0]     ring_tail;
   int unsigned     burst_count;
+  longint unsigned burst_end[BCP_LANES];
   int              failed_targets;
   bit              correlated_only;
 
@@ -1874,13 +1875,23 @@ class bcp_test_stress48 extends bcp_release_test;
     sb.model.clear_results();
   endfunction
 
-  // a few modules lifted to burst_module_rate for part of a chunk
+  // A few modules lifted to burst_module_rate for part of a chunk. A burst
+  // that would overlap an earlier one of its module starts where that one
+  // ends, because two at once would lift the module above burst_module_rate.
   function void plan_bursts(longint unsigned from, real module_rate);
     repeat ($urandom_range(3, 1)) begin
       longint unsigned first;
+      longint unsigned last;
+      int module_id;
       first = from + $urandom_range(int'(chunk_cycles) - 2_000, 0);
-      env.gen.add_burst($urandom_range(23, 0), first, first + $urandom_range(6_000, 1_000),
-                        burst_module_rate - module_rate);
+      module_id = $urandom_range(23, 0);
+      last = first + $urandom_range(6_000, 1_000);
+      if (first < burst_end[module_id]) begin
+        last += burst_end[module_id] - first;
+        first = burst_end[module_id];
+      end
+      burst_end[module_id] = last;
+      env.gen.add_burst(module_id, first, last, burst_module_rate - module_rate);
       burst_count++;
     end
   endfunction
