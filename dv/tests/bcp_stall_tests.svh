@@ -96,6 +96,86 @@ class bcp_test_hist_stall_8m extends bcp_release_test;
   endtask
 endclass
 
+// The mix of stress48 at 48 Mcps with four modules held at 4 Mcps for the
+// whole run, as four overlapping bursts of stress48 would. Their randoms lift
+// the increments above the histogrammer's capacity for words of their own, so
+// the coincidence unit waits on the LOR unit, the merge falls behind the links
+// and the bursting links fill. Every delivered single is scored by the model,
+// and no single may be lost at the link buffers.
+class bcp_test_hist_hold_bursts extends bcp_release_test;
+  longint unsigned traffic_cycles = 24_000;
+  real             singles_rate = 48.0e6;
+  real             burst_module_rate = 4.0e6;
+
+  function new(bcp_env env);
+    super.new(env, "hist_hold_bursts");
+    cycle_budget = 140_000;
+  endfunction
+
+  function void configure();
+    random_time_base();
+    sb.settings.list_size = 32768;
+    env.gen.keep_events = 0;
+    env.allow_lost_singles = 1;
+  endfunction
+
+  task body();
+    longint unsigned first;
+    longint unsigned stalls;
+    int unsigned lost;
+    int unsigned most_fill;
+    int bursting[4];
+
+    for (int crystal = 0; crystal < 24 * 256; crystal++)
+      sb.settings.calibration[crystal] = {10'($urandom_range(400, 0) - 200),
+                                          16'($urandom_range(16'h4400, 16'h3C00))};
+    sb.settings.e_lo = 1566;
+    sb.settings.e_hi = 2544;
+    hist.enabled = 1;
+    hist.separate = 1;
+    hist.plane_per_ring_pair();
+    env.gen.singles_rate = singles_rate;
+    env.gen.random_percent = 88;
+    env.gen.scatter_percent = 15;
+    env.gen.multiple_percent = 5;
+    env.gen.compton_percent = 20;
+
+    // one module in each of four groups, spread around the ring
+    bursting[0] = $urandom_range(5, 0);
+    for (int i = 1; i < 4; i++) bursting[i] = bursting[0] + 6 * i;
+
+    sb.load_settings();
+    stalls = bcp_monitor_pkg::coinc_stall_cycles;
+    sb.start_run();
+    first = bcp_cycle() + 1;
+    foreach (bursting[i])
+      env.gen.add_burst(bursting[i], first, first + traffic_cycles,
+                        burst_module_rate - singles_rate / 24.0);
+    start_traffic(traffic_cycles);
+    env.wait_cycle(first + traffic_cycles);
+    env.wait_links_idle(50_000);
+    env.wait_cycles(64);
+    sb.finish_run();
+    stalls = bcp_monitor_pkg::coinc_stall_cycles - stalls;
+    sb.check_run("bursts over the histogram capacity");
+
+    lost = 0;
+    most_fill = 0;
+    foreach (env.links[i]) begin
+      lost += env.links[i].lost_singles;
+      if (env.links[i].max_fill > most_fill) most_fill = env.links[i].max_fill;
+    end
+    $display("HOLD modules %0d, %0d, %0d and %0d at %0.1f Mcps: %0d singles, PROMPTS %0d, DELAYS %0d, %0d cycles with an event word held, largest link buffer fill %0d of %0d, %0d singles lost at the link buffers",
+             bursting[0], bursting[1], bursting[2], bursting[3], burst_module_rate * 1.0e-6,
+             env.gen.singles_made,
+             sb.counter_value[BCP_CNT_PROMPTS], sb.counter_value[BCP_CNT_DELAYS], stalls, most_fill,
+             env.links[0].depth, lost);
+    if (lost != 0 || sb.counter_value[BCP_CNT_DROPPED] != 0)
+      bcp_error(name, $sformatf("%0d singles lost at the link buffers, DROPPED %0d", lost,
+                                sb.counter_value[BCP_CNT_DROPPED]));
+  endtask
+endclass
+
 // LIST_TAIL and LIST_SIZE written in IDLE, after reset and after a run, never
 // raise LIST_LEVEL and leave LIST_HEAD where the last run left it.
 class bcp_test_ring_idle_writes extends bcp_release_test;
@@ -314,6 +394,10 @@ function automatic bcp_base_test bcp_create_stall_test(string name, bcp_env env)
   case (name)
     "hist_stall_8m": begin
       bcp_test_hist_stall_8m test = new(env);
+      return test;
+    end
+    "hist_hold_bursts": begin
+      bcp_test_hist_hold_bursts test = new(env);
       return test;
     end
     "ring_idle_writes": begin
