@@ -310,21 +310,27 @@ Ingress
 The 24 links are served in six groups of four (links 4g to 4g + 3 form group
 g). Each lane has its own sorter, bound, link timer and head release, and each
 group has one word stage that examines one link's word a cycle. The stage picks
-a link whose ``s_axis_tvalid`` is high, round robin among the four, and checks
-its word in place with ``s_axis_tready`` still low. The outcome of the checks
-below is registered, and in the next cycle ``s_axis_tready`` of that link is
-high when the word is stored, dropped or discarded. The word is then taken and
-its outcome applied. A word that must wait is not taken. It stays on its link
-and is checked again at the link's next turn, so it holds up only its own link.
+a link in one cycle and checks that link's word in place in the next, with
+``s_axis_tready`` still low. The outcome of the checks below is registered,
+and in the next cycle ``s_axis_tready`` of that link is high when the word is
+stored, dropped or discarded. The word is then taken and its outcome applied.
+A word that must wait is not taken. It stays on its link and is checked again
+at a later turn of the link, so it holds up only its own link.
 
 ``s_axis_tready`` is driven from flops, never depends on the offered word in
 its own cycle, and is low while ``rst_n`` is low. A link takes at most one word
-every second cycle, and a group at most one word a cycle. A word offered on a
-link is examined within four cycles, because the round robin passes every
-other link of the group at most once, and it is taken in the next cycle unless
-it must wait. The time at which
-a word is checked is the cycle before its transfer, and R in the checks below is
-R in that cycle.
+every second cycle, and a group at most one word a cycle. The pick is a round
+robin among the links whose word will still be offered in the next cycle,
+which leaves out the link being checked, because its outcome is applied in
+the next cycle. A link whose word is taken in the current cycle is picked only
+when no other link of the group offers a word, so that a word offered right
+after a transfer can be checked in the next cycle. A word offered on a link is
+examined within five cycles, because the round robin passes every other link
+of the group at most once, and it is taken in the next cycle unless it must
+wait. Before R is valid, the pick takes the lowest link of the group whose
+word is not a link error, which is the seed's link when the seed comes from
+the group. The time at which a word is checked is the cycle before its
+transfer, and R in the checks below is R in that cycle.
 
 Each lane keeps a bound B, the time below which it will output nothing more. B
 starts undefined at the start of a run and never falls. Every single and
