@@ -40,9 +40,11 @@ module bcp_ingress #(
   localparam DATA_W = `BCP_XTAL_W + `BCP_ENERGY_W;
   localparam ENTRY_W = KEY_W + DATA_W;
   localparam DEPTH = 8;
+  localparam SLOT_W = 3;
   localparam TDATA_W = 64;
   localparam TUSER_W = 8;
   localparam STATE_W = `BCP_RUN_STATE_W;
+  localparam ERROR_BIT = `BCP_LINK_W - 1 - TDATA_W;
 
   localparam RANGE_W = 24;
   localparam GAP_W = 27;
@@ -51,6 +53,12 @@ module bcp_ingress #(
   localparam [TIME_W-1:0] SORT_SPAN = `BCP_SORT_SPAN;
   localparam [TIME_W-1:0] CAP_SPAN = `BCP_SORT_SPAN + `BCP_DISORDER;
 
+  // step added to the new bound in the commit cycle
+  localparam STEP_W = 2;
+  localparam [STEP_W-1:0] STEP_NONE = 2'd0;
+  localparam [STEP_W-1:0] STEP_DISORDER = 2'd1;
+  localparam [STEP_W-1:0] STEP_SPAN = 2'd2;
+
   // links
   wire    [     LINKS*TIME_W-1:0] link_bound;
   wire    [            LINKS-1:0] link_bound_valid;
@@ -58,7 +66,7 @@ module bcp_ingress #(
   wire    [      LINKS*DEPTH-1:0] link_valid;
   wire    [LINKS*DEPTH*KEY_W-1:0] link_keys;
   wire    [     LINKS*TIME_W-1:0] link_head_time;
-  wire    [      LINKS*KEY_W-1:0] link_head_offset;
+  wire    [            LINKS-1:0] link_head_ahead;
   wire    [            LINKS-1:0] link_empty;
   wire    [            LINKS-1:0] link_full;
   wire    [            LINKS-1:0] link_write;
@@ -72,12 +80,18 @@ module bcp_ingress #(
   wire    [            LINKS-1:0] link_active;
   wire                            run_active;
 
-  // pick
-  wire    [            LINKS-1:0] pending;
-  wire    [            LINKS-1:0] candidate;
-  reg     [            LINKS-1:0] pick;
-  reg     [       LINK_SEL_W-1:0] pick_index;
+  // pick, a cycle ahead of the check
+  wire    [            LINKS-1:0] offered;
+  wire    [            LINKS-1:0] staying;
+  wire    [            LINKS-1:0] refilling;
+  wire    [            LINKS-1:0] seed_candidate;
+  reg     [            LINKS-1:0] pick_next;
+  reg     [       LINK_SEL_W-1:0] pick_next_index;
   reg     [       LINK_SEL_W-1:0] position;
+  reg                             pick_valid_reg;
+  reg     [       LINK_SEL_W-1:0] pick_index_reg;
+  wire    [            LINKS-1:0] pick_reg;
+  wire    [            LINKS-1:0] pick;
   wire                            picked;
   integer                         turn;
   integer                         link;
@@ -92,7 +106,7 @@ module bcp_ingress #(
   reg     [            DEPTH-1:0] valid;
   reg     [      DEPTH*KEY_W-1:0] keys;
   reg     [           TIME_W-1:0] head_time;
-  reg     [            KEY_W-1:0] head_offset;
+  reg                             head_ahead;
   reg                             sorter_empty;
   reg                             sorter_full;
 
@@ -108,8 +122,7 @@ module bcp_ingress #(
   (* maybe_unused *)
   wire    [                 17:0] unused_word_coarse;
 
-  wire    [          ENTRY_W-1:0] word_entry;
-  wire    [           TIME_W-1:0] raise_time;
+  wire    [           DATA_W-1:0] word_payload;
 
   // word against R, B and the earliest entry
   wire    [     TIME_W-1:RANGE_W] range_high;
@@ -118,8 +131,6 @@ module bcp_ingress #(
   (* maybe_unused *)
   wire    [          RANGE_W-1:0] unused_range_low;
 
-  wire                            head_due;
-  wire                            head_ahead;
   wire                            word_in_range;
   wire    [           TIME_W-1:0] word_delta;
   wire                            word_late;
@@ -135,6 +146,10 @@ module bcp_ingress #(
   reg     [            KEY_W-1:0] distance;
   reg     [            DEPTH-1:0] stays_ahead;
   integer                         slot;
+
+  // lowest free slot, where the row is written
+  reg     [           SLOT_W-1:0] free_slot;
+  integer                         row;
 
   // outcome
   wire                            clock_wait;
@@ -152,9 +167,10 @@ module bcp_ingress #(
   wire                            word_store;
   wire                            head_raises;
   wire                            word_raises;
-  wire                            cap_select;
+  wire                            use_head;
   wire                            bound_change;
-  wire    [           TIME_W-1:0] bound_change_value;
+  wire    [           TIME_W-1:0] bound_base;
+  wire    [           STEP_W-1:0] bound_step;
   wire                            single_counted;
   wire                            single_dropped;
 
@@ -167,14 +183,19 @@ module bcp_ingress #(
   reg                             store_reg;
   reg                             seed_reg;
   reg                             bound_write_reg;
-  reg     [           TIME_W-1:0] bound_value_reg;
+  reg     [           TIME_W-1:0] bound_base_reg;
+  reg     [           STEP_W-1:0] bound_step_reg;
+  reg     [           TIME_W-1:0] step_value;
+  wire    [           TIME_W-1:0] bound_value;
   reg                             kept_reg;
   reg                             single_reg;
   reg                             drop_reg;
   reg                             overflow_reg;
   reg                             error_reg;
   reg     [            DEPTH-1:0] ahead_reg;
-  reg     [          ENTRY_W-1:0] write_entry_reg;
+  reg     [           SLOT_W-1:0] slot_reg;
+  reg     [           DATA_W-1:0] write_data_reg;
+  wire    [          ENTRY_W-1:0] write_entry;
   reg     [       LINK_SEL_W-1:0] commit_index;
   wire                            commit;
 
@@ -196,28 +217,66 @@ module bcp_ingress #(
 
   assign run_active = link_active[0];
 
-  // A link whose outcome is applied in this cycle is not read, because its
-  // sorter and B change at the end of it. A link that waits for R changes
-  // nothing and can be read again at once.
-  assign pending = outcome_link_reg & (take_reg | {LINKS{bound_write_reg}});
-  assign candidate = s_axis_tvalid & module_en & ~pending & {LINKS{run_active}} &
-      (seed_turn ? seed_link : {LINKS{1'b1}});
+  // The link is picked a cycle ahead, so the select below runs from flops. A
+  // word seen with TREADY low is still there in the next cycle. The link being
+  // checked is left out, because its outcome is applied in the next cycle, and
+  // a link whose word is taken now is picked only when no other word waits.
+  assign offered = s_axis_tvalid & module_en & {LINKS{run_active}};
+  assign staying = offered & ~pick & ~take_reg;
+  assign refilling = offered & take_reg;
+
+  // Before R is valid, every word but a link error waits and changes
+  // nothing. The pick then takes the lowest link that can seed, so that the
+  // seed's link is the one checked in the seed turn.
+  generate
+    for (index = 0; index < LINKS; index = index + 1) begin : g_seed
+      assign seed_candidate[index] = offered[index] & ~take_reg[index] &
+          ~s_axis_tuser[TUSER_W*index+ERROR_BIT];
+    end
+  endgenerate
 
   // round robin, starting after the link picked last
   always @* begin
-    pick       = {LINKS{1'b0}};
-    pick_index = {LINK_SEL_W{1'b0}};
+    pick_next       = {LINKS{1'b0}};
+    pick_next_index = last_reg;
     for (turn = LINKS; turn >= 1; turn = turn - 1) begin
       position = last_reg + turn[LINK_SEL_W-1:0];
-      if (candidate[position]) begin
-        pick           = {LINKS{1'b0}};
-        pick[position] = 1'b1;
-        pick_index     = position;
+      if (staying[position]) begin
+        pick_next           = {LINKS{1'b0}};
+        pick_next[position] = 1'b1;
+        pick_next_index     = position;
+      end
+    end
+
+    if (!(|staying)) begin
+      for (turn = 0; turn < LINKS; turn = turn + 1) begin
+        if (refilling[turn]) begin
+          pick_next       = refilling;
+          pick_next_index = turn[LINK_SEL_W-1:0];
+        end
+      end
+    end
+
+    if (!run_clock_valid && (|seed_candidate)) begin
+      for (turn = LINKS - 1; turn >= 0; turn = turn - 1) begin
+        if (seed_candidate[turn]) begin
+          pick_next       = {LINKS{1'b0}};
+          pick_next[turn] = 1'b1;
+          pick_next_index = turn[LINK_SEL_W-1:0];
+        end
       end
     end
   end
 
-  assign picked = |candidate;
+  generate
+    for (index = 0; index < LINKS; index = index + 1) begin : g_pick
+      assign pick_reg[index] = pick_valid_reg & (pick_index_reg == index);
+    end
+  endgenerate
+
+  // checked only while still offered
+  assign pick   = pick_reg & offered & (seed_turn ? seed_link : {LINKS{1'b1}});
+  assign picked = |pick;
 
   // the picked link's word and state, AND-OR selected
   always @* begin
@@ -229,11 +288,11 @@ module bcp_ingress #(
     valid        = {DEPTH{1'b0}};
     keys         = {(DEPTH * KEY_W) {1'b0}};
     head_time    = {TIME_W{1'b0}};
-    head_offset  = {KEY_W{1'b0}};
+    head_ahead   = 1'b0;
     sorter_empty = 1'b0;
     sorter_full  = 1'b0;
     for (link = 0; link < LINKS; link = link + 1) begin
-      if (pick[link]) begin
+      if (pick_reg[link]) begin
         word_user    = word_user | s_axis_tuser[TUSER_W*link+:TUSER_W];
         word_data    = word_data | s_axis_tdata[TDATA_W*link+:TDATA_W];
         bound        = bound | link_bound[TIME_W*link+:TIME_W];
@@ -242,7 +301,7 @@ module bcp_ingress #(
         valid        = valid | link_valid[DEPTH*link+:DEPTH];
         keys         = keys | link_keys[DEPTH*KEY_W*link+:DEPTH*KEY_W];
         head_time    = head_time | link_head_time[TIME_W*link+:TIME_W];
-        head_offset  = head_offset | link_head_offset[KEY_W*link+:KEY_W];
+        head_ahead   = head_ahead | link_head_ahead[link];
         sorter_empty = sorter_empty | link_empty[link];
         sorter_full  = sorter_full | link_full[link];
       end
@@ -257,13 +316,7 @@ module bcp_ingress #(
   assign word_error = word_kind[1];
   assign word_time = word[`BCP_LINK_TIME];
   assign unused_word_coarse = word[`BCP_LINK_COARSE_HIGH];
-  assign word_entry = {word_time[KEY_W-1:0], word[`BCP_LINK_XTAL], word[`BCP_LINK_ENERGY]};
-
-  // a single raises B to its time minus DISORDER, a heartbeat to its time
-  assign raise_time = word_time - (word_single ? DISORDER : {TIME_W{1'b0}});
-
-  assign head_due = ~sorter_empty & (~|head_offset | head_offset[KEY_W-1]);
-  assign head_ahead = ~sorter_empty & ~head_due;
+  assign word_payload = {word[`BCP_LINK_XTAL], word[`BCP_LINK_ENERGY]};
 
   // range check against the run clock
   assign {range_high, unused_range_low} = word_time - run_clock;
@@ -279,8 +332,7 @@ module bcp_ingress #(
   // is exact for words within 2^26 of B, and a word farther ahead is beyond
   // the span whatever the gap says.
   assign word_far = |word_delta[TIME_W-2:GAP_W-1];
-  assign entry_gap = word_delta[GAP_W-1:0] -
-      {{(GAP_W - KEY_W) {head_offset[KEY_W-1]}}, head_offset};
+  assign entry_gap = word_time[GAP_W-1:0] - head_time[GAP_W-1:0];
   assign beyond_span = ~sorter_empty &
       (word_far | (~entry_gap[GAP_W-1] & (entry_gap > SORT_SPAN[GAP_W-1:0])));
   assign beyond_cap = word_far | (~entry_gap[GAP_W-1] & (entry_gap > CAP_SPAN[GAP_W-1:0]));
@@ -294,6 +346,13 @@ module bcp_ingress #(
       stored_key = keys[slot*KEY_W+:KEY_W];
       distance = stored_key + ~word_time[KEY_W-1:0];
       stays_ahead[slot] = valid[slot] & distance[KEY_W-1];
+    end
+  end
+
+  always @* begin
+    free_slot = {SLOT_W{1'b0}};
+    for (row = DEPTH - 1; row >= 0; row = row - 1) begin
+      if (!valid[row]) free_slot = row[SLOT_W-1:0];
     end
   end
 
@@ -320,10 +379,14 @@ module bcp_ingress #(
   assign head_raises = forced | heartbeat_wait | (single_wait & beyond_span & beyond_cap);
   assign word_raises = heartbeat_keep |
       ((single_store | (single_wait & beyond_span)) & raises_bound);
-  assign cap_select = ~forced;
   assign bound_change = seeding | head_raises | word_raises;
-  assign bound_change_value = (seeding | ~head_raises) ? raise_time :
-      head_time + (cap_select ? SORT_SPAN : {TIME_W{1'b0}});
+
+  // A single raises B to its time minus DISORDER, a heartbeat to its time.
+  // The step is added in the commit cycle, to keep the adder off this one.
+  assign use_head = ~seeding & head_raises;
+  assign bound_base = use_head ? head_time : word_time;
+  assign bound_step = use_head ? (forced ? STEP_NONE : STEP_SPAN) :
+      (word_single ? STEP_DISORDER : STEP_NONE);
 
   always @* begin
     waiting_next = waiting_reg;
@@ -335,6 +398,7 @@ module bcp_ingress #(
   always @(posedge clk) begin
     if (!rst_n) begin
       last_reg         <= {LINK_SEL_W{1'b0}};
+      pick_valid_reg   <= 1'b0;
       waiting_reg      <= {LINKS{1'b0}};
       outcome_link_reg <= {LINKS{1'b0}};
       take_reg         <= {LINKS{1'b0}};
@@ -347,7 +411,9 @@ module bcp_ingress #(
       overflow_reg     <= 1'b0;
       error_reg        <= 1'b0;
     end else begin
-      if (picked) last_reg <= pick_index;
+      if (|pick_next) last_reg <= pick_next_index;
+      pick_valid_reg   <= |pick_next;
+      pick_index_reg   <= pick_next_index;
       waiting_reg      <= waiting_next;
       outcome_link_reg <= pick;
       take_reg         <= pick & {LINKS{~word_wait}};
@@ -363,16 +429,32 @@ module bcp_ingress #(
   end
 
   // Payload registers, loaded every cycle to avoid hold muxes. The write
-  // register is the one write data of the four sorters. Its row latch opens
-  // in the commit cycle, while the register holds the entry.
+  // entry is the one write data of the four sorters. Its row latch opens in
+  // the commit cycle, while the registers hold the entry.
   always @(posedge clk) begin
-    bound_value_reg <= bound_change_value;
-    ahead_reg       <= stays_ahead;
-    write_entry_reg <= word_entry;
+    bound_base_reg <= bound_base;
+    bound_step_reg <= bound_step;
+    ahead_reg      <= stays_ahead;
+    slot_reg       <= free_slot;
+    write_data_reg <= word_payload;
   end
+
+  // A stored single never raises B from the earliest entry, so the base
+  // register holds its time and gives the key.
+  assign write_entry = {bound_base_reg[KEY_W-1:0], write_data_reg};
 
   // commit, from the registered outcome only while the run lasts
   assign commit = run_active;
+
+  always @* begin
+    case (bound_step_reg)
+      STEP_DISORDER: step_value = -DISORDER;
+      STEP_SPAN:     step_value = SORT_SPAN;
+      default:       step_value = {TIME_W{1'b0}};
+    endcase
+  end
+
+  assign bound_value = bound_base_reg + step_value;
 
   always @* begin
     commit_index = {LINK_SEL_W{1'b0}};
@@ -418,19 +500,20 @@ module bcp_ingress #(
           .write        (link_write[index]),
           .insert       (link_insert[index]),
           .insert_ahead (ahead_reg),
+          .insert_slot  (slot_reg),
           .bound_write  (link_bound_write[index]),
           .bound_seed   (seed_reg),
-          .bound_value  (bound_value_reg),
+          .bound_value  (bound_value),
           .kept         (link_kept[index]),
           .hold         (link_hold[index]),
-          .write_entry  (write_entry_reg),
+          .write_entry  (write_entry),
           .bound        (link_bound[TIME_W*index+:TIME_W]),
           .bound_valid  (link_bound_valid[index]),
           .timed_out    (link_timed_out[index]),
           .valid        (link_valid[DEPTH*index+:DEPTH]),
           .keys         (link_keys[DEPTH*KEY_W*index+:DEPTH*KEY_W]),
           .head_time    (link_head_time[TIME_W*index+:TIME_W]),
-          .head_offset  (link_head_offset[KEY_W*index+:KEY_W]),
+          .head_ahead   (link_head_ahead[index]),
           .empty        (link_empty[index]),
           .full         (link_full[index]),
           .m_valid      (m_valid[index]),

@@ -13,6 +13,7 @@ module bcp_ingress_link #(
     input                                                   write,
     input                                                   insert,
     input  [                                           7:0] insert_ahead,
+    input  [                                           2:0] insert_slot,
     input                                                   bound_write,
     input                                                   bound_seed,
     input  [                               `BCP_TIME_W-1:0] bound_value,
@@ -25,7 +26,7 @@ module bcp_ingress_link #(
     output [                                           7:0] valid,
     output [                        8*`BCP_SORT_TIME_W-1:0] keys,
     output [                               `BCP_TIME_W-1:0] head_time,
-    output [                          `BCP_SORT_TIME_W-1:0] head_offset,
+    output                                                  head_ahead,
     output                                                  empty,
     output                                                  full,
     output                                                  m_valid,
@@ -56,7 +57,6 @@ module bcp_ingress_link #(
   reg     [       SLOT_W-1:0] rank_pop         [0:DEPTH-1];
   reg     [        DEPTH-1:0] valid_reg;
   reg     [        DEPTH-1:0] valid_next;
-  reg     [       SLOT_W-1:0] slot_reg;
 
   // entry storage
   reg     [       SLOT_W-1:0] free_slot;
@@ -78,9 +78,9 @@ module bcp_ingress_link #(
 
   // head against B
   wire    [          KEY_W:0] head_difference;
+  wire    [        KEY_W-1:0] head_offset;
   wire                        head_below;
   wire                        head_due;
-  wire                        head_ahead;
   wire    [      UPPER_W-1:0] head_upper;
 
   // lane state
@@ -153,7 +153,7 @@ module bcp_ingress_link #(
       if (!valid_reg[j]) free_slot = j[SLOT_W-1:0];
     end
     for (j = 0; j < DEPTH; j = j + 1) begin
-      insert_select[j] = insert & ~run_idle & (slot_reg == j[SLOT_W-1:0]);
+      insert_select[j] = insert & ~run_idle & (insert_slot == j[SLOT_W-1:0]);
     end
   end
 
@@ -190,10 +190,6 @@ module bcp_ingress_link #(
       valid_reg <= valid_next;
       for (n = 0; n < DEPTH; n = n + 1) rank_reg[n] <= rank_next[n];
     end
-  end
-
-  always @(posedge clk) begin
-    slot_reg <= free_slot;
   end
 
   bcp_ingress_rows #(

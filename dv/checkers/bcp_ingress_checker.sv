@@ -26,9 +26,10 @@ module bcp_ingress_checker #(
     input [                    LINKS-1:0] timeout,
     input [                    LINKS-1:0] link_idle,
     input                                 run_active,
-    input [                    LINKS-1:0] candidate,
+    input [                    LINKS-1:0] pick_reg,
     input [                    LINKS-1:0] pick,
     input [                    LINKS-1:0] take_reg,
+    input                                 bound_write_reg,
     input [                    LINKS-1:0] outcome_link_reg,
     input [                    LINKS-1:0] waiting_reg,
     input                                 word_wait,
@@ -43,8 +44,7 @@ module bcp_ingress_checker #(
     input [                    LINKS-1:0] link_timed_out,
     input [                    LINKS-1:0] link_bound_valid,
     input [        LINKS*`BCP_TIME_W-1:0] link_bound,
-    input [        LINKS*`BCP_TIME_W-1:0] link_head_time,
-    input [   LINKS*`BCP_SORT_TIME_W-1:0] link_head_offset
+    input [        LINKS*`BCP_TIME_W-1:0] link_head_time
 );
 
   localparam TIME_W = `BCP_TIME_W;
@@ -58,7 +58,7 @@ module bcp_ingress_checker #(
 
   logic [TIME_W-1:0] read_time_reg;
   logic              read_in_range_reg;
-  logic [ LINKS-1:0] pick_reg;
+  logic [ LINKS-1:0] checked_reg;
   logic              wait_reg;
 
   function automatic logic earlier(input logic [TIME_W-1:0] first, input logic [TIME_W-1:0] second);
@@ -78,7 +78,7 @@ module bcp_ingress_checker #(
   always_ff @(posedge clk) begin
     read_time_reg     <= word_time;
     read_in_range_reg <= word_in_range;
-    pick_reg          <= rst_n ? pick : '0;
+    checked_reg       <= rst_n ? pick : '0;
     wait_reg          <= word_wait;
   end
 
@@ -87,10 +87,15 @@ module bcp_ingress_checker #(
 
   // word stage
   one_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick) && (|pick) == (|candidate));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_reg) && (pick & ~pick_reg) == '0);
 
-  pick_is_candidate :
-  assert property (@(posedge clk) disable iff (!rst_n) (pick & ~candidate) == '0);
+  // the link whose outcome is applied now must not be checked again yet
+  pick_not_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pick & outcome_link_reg & (take_reg | {LINKS{bound_write_reg}})) == '0);
+
+  seed_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_turn && |seed_link |-> pick == seed_link);
 
   pick_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,14 +109,14 @@ module bcp_ingress_checker #(
 
   take_from_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_reg == (pick_reg & {LINKS{!wait_reg}}));
+    take_reg == (checked_reg & {LINKS{!wait_reg}}));
 
   outcome_from_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) outcome_link_reg == pick_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) outcome_link_reg == checked_reg);
 
   wait_is_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wait_reg |-> (take_reg & pick_reg) == '0);
+    wait_reg |-> (take_reg & checked_reg) == '0);
 
   error_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n) |pick && word_error |-> !word_wait);
@@ -157,11 +162,12 @@ module bcp_ingress_checker #(
     logic [    MERGE_SINGLE_W-1:0] past_single_reg;
     logic                      past_take_reg;
     logic                      past_idle_reg;
+    logic [               2:0] unchecked_reg;
 
     assign output_time = m_single[MERGE_SINGLE_W*link+25+:MERGE_TIME_W];
     assign bound = link_bound[TIME_W*link+:TIME_W];
     assign head_time = link_head_time[TIME_W*link+:TIME_W];
-    assign head_offset = link_head_offset[KEY_W*link+:KEY_W];
+    assign head_offset = head_time[KEY_W-1:0] - bound[KEY_W-1:0];
     assign effective = m_valid[link] ? output_time : m_bound[MERGE_TIME_W*link+:MERGE_TIME_W];
     assign shadow_head = shadow_time_reg[0];
     assign shadow_distance = $signed(bound - shadow_head);
@@ -177,6 +183,15 @@ module bcp_ingress_checker #(
       past_single_reg        <= m_single[MERGE_SINGLE_W*link+:MERGE_SINGLE_W];
       past_take_reg          <= rst_n & take_reg[link];
       past_idle_reg          <= rst_n & link_idle[link];
+    end
+
+    // Cycles a word has been offered without a check, once R is valid. The
+    // seed turn checks one link of the block only, so it starts the count again.
+    always_ff @(posedge clk) begin
+      if (!rst_n || !run_active || !run_clock_valid || seed_turn || !module_en[link] ||
+          !s_axis_tvalid[link] || s_axis_tready[link] || pick[link])
+        unchecked_reg <= '0;
+      else if (unchecked_reg != '1) unchecked_reg <= unchecked_reg + 1'b1;
     end
 
     always_ff @(posedge clk) begin
@@ -236,6 +251,11 @@ module bcp_ingress_checker #(
     every_second_cycle :
     assert property (@(posedge clk) disable iff (!rst_n)
       past_take_reg |-> !take_reg[link]);
+
+    checked_within_five :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      unchecked_reg == 3'd4 |-> pick[link] || !s_axis_tvalid[link] || !run_active || !run_clock_valid || seed_turn)
+    else $error("link %0d: word offered for five cycles without a check", link);
 
     ready_outside_run :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -357,9 +377,10 @@ bind bcp_ingress bcp_ingress_checker #(
     .timeout         (timeout),
     .link_idle       (link_idle),
     .run_active      (run_active),
-    .candidate       (candidate),
+    .pick_reg        (pick_reg),
     .pick            (pick),
     .take_reg        (take_reg),
+    .bound_write_reg (bound_write_reg),
     .outcome_link_reg(outcome_link_reg),
     .waiting_reg     (waiting_reg),
     .word_wait       (word_wait),
@@ -374,6 +395,5 @@ bind bcp_ingress bcp_ingress_checker #(
     .link_timed_out  (link_timed_out),
     .link_bound_valid(link_bound_valid),
     .link_bound      (link_bound),
-    .link_head_time  (link_head_time),
-    .link_head_offset(link_head_offset)
+    .link_head_time  (link_head_time)
 );
