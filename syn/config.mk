@@ -47,18 +47,24 @@ export MACRO_PLACE_HALO = 20 20
 export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_place.tcl
 export PDN_TCL = $(BCP_ROOT)/syn/pdn.tcl
 export POST_FINAL_REPORT_TCL = $(BCP_ROOT)/syn/pnr_final.tcl
+
+# Left to itself the clock tree builder took sg13g2_buf_16 for every level,
+# about three behind each latch-row clock gate, which added 58,000 um2 to the
+# LOR unit. The smaller buffers serve the short nets behind the gates.
+export CTS_BUF_LIST = sg13g2_buf_2 sg13g2_buf_4 sg13g2_buf_8 sg13g2_buf_16
 endif
 
 ifeq ($(BCP_UNIT),ingress)
 export DESIGN_NAME = bcp_ingress
 BCP_SRAM_MACROS =
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 endif
 
 # At a placement density of 0.60 the detailed router still had 4,173
-# violations at 30 % of its first iteration, so the merge gets a larger core
-# and a lower density, which leave more tracks between its cells.
+# violations at 30 % of its first iteration in the merge, and 16,161 after
+# the second iteration in LOR binning, so the units without macros get a
+# larger core and a lower density, which leave more tracks between cells.
 ifeq ($(BCP_UNIT),merge)
 export DESIGN_NAME = bcp_merge
 BCP_SRAM_MACROS =
@@ -88,15 +94,15 @@ endif
 ifeq ($(BCP_UNIT),lor)
 export DESIGN_NAME = bcp_lor
 BCP_SRAM_MACROS =
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 endif
 
 ifeq ($(BCP_UNIT),hist)
 export DESIGN_NAME = bcp_hist
 BCP_SRAM_MACROS =
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 endif
 
 # the list writer and the AXI arbiter share one layout through a wrapper that
@@ -123,8 +129,8 @@ endif
 ifeq ($(BCP_UNIT),regs)
 export DESIGN_NAME = bcp_regs
 BCP_SRAM_MACROS =
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 endif
 
 export ADDITIONAL_LEFS = $(foreach macro,$(BCP_SRAM_MACROS),$(BCP_SRAM_DIR)/lef/$(macro).lef)
