@@ -48,10 +48,14 @@ export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_place.tcl
 export PDN_TCL = $(BCP_ROOT)/syn/pdn.tcl
 export POST_FINAL_REPORT_TCL = $(BCP_ROOT)/syn/pnr_final.tcl
 
-# Left to itself the clock tree builder took sg13g2_buf_16 for every level,
-# about three behind each latch-row clock gate, which added 58,000 um2 to the
-# LOR unit. The smaller buffers serve the short nets behind the gates.
-export CTS_BUF_LIST = sg13g2_buf_2 sg13g2_buf_4 sg13g2_buf_8 sg13g2_buf_16
+# Left to itself the clock tree builder also buffers the net behind every
+# latch-row clock gate, whose nine sinks lie within a few microns, with two or
+# three sg13g2_buf_16 or sg13g2_buf_8. That added 58,000 um2 to the LOR unit,
+# so the tree is built for the clock input alone, from small buffers, and each
+# gate drives its row directly.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -clk_nets clk \
+	-buf_list {sg13g2_buf_2 sg13g2_buf_4} -root_buf sg13g2_buf_8 \
+	-tree_buf sg13g2_buf_2 -sink_clustering_buffer sg13g2_buf_2
 endif
 
 ifeq ($(BCP_UNIT),ingress)
