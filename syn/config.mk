@@ -48,14 +48,12 @@ export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_place.tcl
 export PDN_TCL = $(BCP_ROOT)/syn/pdn.tcl
 export POST_FINAL_REPORT_TCL = $(BCP_ROOT)/syn/pnr_final.tcl
 
-# Left to itself the clock tree builder also buffers the net behind every
-# latch-row clock gate, whose nine sinks lie within a few microns, with two or
-# three sg13g2_buf_16 or sg13g2_buf_8. That added 58,000 um2 to the LOR unit,
-# so the tree is built for the clock input alone, from small buffers, and each
-# gate drives its row directly.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -clk_nets clk \
-	-buf_list {sg13g2_buf_2 sg13g2_buf_4} -root_buf sg13g2_buf_8 \
-	-tree_buf sg13g2_buf_2 -sink_clustering_buffer sg13g2_buf_2
+# Left to itself the clock tree builder buffers the net behind every latch-row
+# clock gate with two or three sg13g2_buf_16 or sg13g2_buf_8, even where the
+# row has nine sinks within a few microns. That added 58,000 um2 to the LOR
+# unit. syn/cts_nets.tcl gives the builder the clock input and only the gated
+# nets that need a tree, with small buffers.
+export PRE_CTS_TCL = $(BCP_ROOT)/syn/cts_nets.tcl
 endif
 
 ifeq ($(BCP_UNIT),ingress)
