@@ -47,18 +47,26 @@ export MACRO_PLACE_HALO = 20 20
 export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_place.tcl
 export PDN_TCL = $(BCP_ROOT)/syn/pdn.tcl
 export POST_FINAL_REPORT_TCL = $(BCP_ROOT)/syn/pnr_final.tcl
+
+# Left to itself the clock tree builder buffers the net behind every latch-row
+# clock gate with two or three sg13g2_buf_16 or sg13g2_buf_8, even where the
+# row has nine sinks within a few microns. That added 58,000 um2 to the LOR
+# unit. syn/cts_nets.tcl gives the builder the clock input and only the gated
+# nets that need a tree, with small buffers.
+export PRE_CTS_TCL = $(BCP_ROOT)/syn/cts_nets.tcl
 endif
 
 ifeq ($(BCP_UNIT),ingress)
 export DESIGN_NAME = bcp_ingress
 BCP_SRAM_MACROS =
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 endif
 
 # At a placement density of 0.60 the detailed router still had 4,173
-# violations at 30 % of its first iteration, so the merge gets a larger core
-# and a lower density, which leave more tracks between its cells.
+# violations at 30 % of its first iteration in the merge, and 16,161 after
+# the second iteration in LOR binning, so the units without macros get a
+# larger core and a lower density, which leave more tracks between cells.
 ifeq ($(BCP_UNIT),merge)
 export DESIGN_NAME = bcp_merge
 BCP_SRAM_MACROS =
@@ -88,15 +96,15 @@ endif
 ifeq ($(BCP_UNIT),lor)
 export DESIGN_NAME = bcp_lor
 BCP_SRAM_MACROS =
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 endif
 
 ifeq ($(BCP_UNIT),hist)
 export DESIGN_NAME = bcp_hist
 BCP_SRAM_MACROS =
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 endif
 
 # the list writer and the AXI arbiter share one layout through a wrapper that
@@ -123,8 +131,8 @@ endif
 ifeq ($(BCP_UNIT),regs)
 export DESIGN_NAME = bcp_regs
 BCP_SRAM_MACROS =
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
 endif
 
 export ADDITIONAL_LEFS = $(foreach macro,$(BCP_SRAM_MACROS),$(BCP_SRAM_DIR)/lef/$(macro).lef)
