@@ -6,7 +6,9 @@ it. They worked concrete cases through it and reported only faults they could
 show with a failing case. A second reading of the plan added DR-16 to DR-20,
 the area and timing closure added DR-21 to DR-26, and the third area round,
 which moved the ingress to groups of four links, added DR-28 to DR-32. DR-27 and
-DR-33 are faults found in the RTL after the closure.
+DR-33 are faults found in the RTL after the closure. The word stage's pick a
+cycle ahead of its check, made for timing, was reviewed in the same way and
+added DR-34 to DR-37.
 Each row gives the failing case, its severity, the fix taken into the
 specification and the test or run that covers it. Tests named without a bench
 are top-level tests of ``dv/tests/tests.list``.
@@ -303,3 +305,39 @@ are top-level tests of ``dv/tests/tests.list``.
        lost if the word is kept or waits and counts if it is discarded.
      - ``faulty_link_timeout``, ``link_timeout_timing``, ``ingress_timeout``
        (common bench)
+   * - DR-34
+     - The word stage now picks a link a cycle before it checks the word, but
+       the timer rule still named the pick cycle as the one whose tick is
+       deferred. With LINK_TIMEOUT = 2 and a tick in the pick cycle of a
+       single that would be kept, the rule read as losing the tick, while
+       the lane times out and the single is dropped.
+     - medium
+     - The rule names the pick, check and commit cycles. A tick in the pick
+       cycle counts at once, and a tick in the check cycle takes effect at
+       the commit. The RTL already behaved so.
+     - none
+   * - DR-35
+     - The seed turn checks only the seed's link, and a pick that it masks
+       loses its turn. Links 4 to 7 offering in the seed cycle of a seed from
+       group 0 see link 4 checked five cycles after the seed cycle, and a
+       word offered a cycle earlier waited seven cycles, beyond the five of
+       the rate rule. The checker restarts its count at the seed turn.
+     - low
+     - The specification allows two cycles more around the seed turn. Keeping
+       a masked pick as the next pick would remove the exception.
+     - none
+   * - DR-36
+     - Links 4 and 5 offer continuously. Read literally, the rule "picked only
+       when no other link offers" gives no pick in the cycle in which link 4
+       is taken and link 5 is checked, so two words in three cycles.
+     - low
+     - The rule reads "only when no other link can be picked", as the RTL
+       does, because the link being checked cannot be picked.
+     - none
+   * - DR-37
+     - With MODULE_EN[4] clear, link 4 offering and link 5 offering the
+       seed, the seed pick rule named link 4.
+     - low
+     - The rule names the lowest enabled link offering a single or a
+       heartbeat, as the RTL does.
+     - none

@@ -319,18 +319,21 @@ at a later turn of the link, so it holds up only its own link.
 
 ``s_axis_tready`` is driven from flops, never depends on the offered word in
 its own cycle, and is low while ``rst_n`` is low. While RUNNING, an enabled link takes at most one word
-every second cycle, and a group at most one word a cycle. The pick is a round
-robin among the links whose word will still be offered in the next cycle,
-which leaves out the link being checked, because its outcome is applied in
-the next cycle. A link whose word is taken in the current cycle is picked only
-when no other link of the group offers a word, so that a word offered right
-after a transfer can be checked in the next cycle. A word offered on a link is
+every second cycle, and a group at most one word a cycle. Each word passes
+three cycles in the word stage: the pick, the check and the commit. The pick is
+a round robin among the links whose word will still be offered in the next
+cycle, which leaves out the link being checked, because its outcome is applied
+in the next cycle. A link whose word is taken in the current cycle is picked
+only when no other link can be picked, so that a word offered right after a
+transfer can be checked in the next cycle. A word offered on a link is
 examined within five cycles, because the round robin passes every other link
 of the group at most once, and it is taken in the next cycle unless it must
-wait. Before R is valid, the pick takes the lowest link of the group whose
-word is not a link error, which is the seed's link when the seed comes from
-the group. The time at which a word is checked is the cycle before its
-transfer, and R in the checks below is R in that cycle.
+wait. A word offered before the seed turn ends can take two cycles more,
+because the seed turn checks only the seed's link and a pick that it masks
+loses its turn. Before R is valid, the pick takes the lowest enabled link of the
+group that offers a single or a heartbeat, which is the seed's link when the
+seed comes from the group. The time at which a word is checked is the cycle
+before its transfer, and R in the checks below is R in that cycle.
 
 Each lane keeps a bound B, the time below which it will output nothing more. B
 starts undefined at the start of a run and never falls. Every single and
@@ -394,15 +397,16 @@ heartbeats.
 Each lane has a link timer that counts a free-running microsecond tick (64
 cycles). It restarts at the start of a run and on every kept word, and holds
 while a word checked by the word stage waits on the link. All other ticks
-count, whatever the link offers. A tick that falls in the cycle in which a
-word is picked takes effect in the next cycle, when the outcome is applied. It
-is lost if the word is kept or must wait, and it counts if the word is
-discarded. When the timer reaches LINK_TIMEOUT, the lane times out. Its link
-timeout status bit and interrupt source are set, and it is closed for the rest
-of the run. The timeout falls between LINK_TIMEOUT - 1 and LINK_TIMEOUT
-microseconds after the transfer of the last kept word, plus the time that
-words waited on the link and one cycle when the last tick fell in a pick
-cycle. Words that are not kept (range errors, link error words, stale
+count, whatever the link offers. A tick in a word's pick cycle counts at once,
+so a timeout there closes the lane before the word is checked. A tick in a
+word's check cycle takes effect in the commit cycle, when the outcome is
+applied. It is lost if the word is kept or must wait, and it counts if the
+word is discarded. When the timer reaches LINK_TIMEOUT, the lane times out.
+Its link timeout status bit and interrupt source are set, and it is closed for
+the rest of the run. The timeout falls between LINK_TIMEOUT - 1 and
+LINK_TIMEOUT microseconds after the transfer of the last kept word, plus the
+time that words waited on the link and one cycle when the last tick fell in a
+check cycle. Words that are not kept (range errors, link error words, stale
 heartbeats) delay it by no more than that.
 
 Later singles on a timed-out lane are counted in SINGLES_IN and as dropped, and
