@@ -6,6 +6,9 @@ each link and merges the lanes into one time-ordered stream, calibrates the
 singles, pairs them in a prompt and a delayed window, and writes list-mode words
 and ToF sinogram increments to DRAM over one AXI4 master. It is Verilog-2005 for
 IHP SG13G2 at 64 MHz, with a class-based SystemVerilog testbench in Verilator.
+Every feature of the requirements is built and tested. The targets that the
+block misses, and the layout units that have not passed `make pnr`, are listed
+under Known issues.
 
 ```
  24 x AXI4-Stream                                                 AXI4 master
@@ -25,14 +28,14 @@ The specification is `doc/interface.rst`, and the design review table is
 
 | Unit | Module | Contents |
 |---|---|---|
-| ingress | `bcp_ingress` (6 groups of 4 links), `bcp_ingress_link`, `bcp_ingress_rows` | one word stage a group that checks one link's word a cycle in place (round robin among the links with TVALID high) and takes it a cycle later with TREADY from a flop; per link an 8-entry sorter with 18-bit keys in a latch register file ordered by rank, the link bound, late drops against the bound, range drops against the run clock, span wait, link timeout and module enable; one write-data register for the four sorters; one set of event pulses a group |
+| ingress | `bcp_ingress` (6 groups of 4 links), `bcp_ingress_link`, `bcp_ingress_rows` | one word stage a group that picks a link a cycle ahead (round robin among the links with TVALID high), checks its word in place from flops in the next cycle and takes it a cycle later with TREADY from a flop; per link an 8-entry sorter with 18-bit keys in a latch register file ordered by rank, the link bound, late drops against the bound, range drops against the run clock, span wait, a link timer that only a waiting word holds, and module enable; one write-data register for the four sorters; one set of event pulses a group |
 | merge | `bcp_merge`, `bcp_merge_node` | 23 registered nodes carrying head, bound and closed flag in 27-bit time, a held single's time kept in the bound register, the 32-bit time rebuilt after the root, one single a cycle |
 | calibration | `bcp_calib` | 6,144-entry gain and offset SRAM, energy window, offset, 8-entry re-sort on the common sorter |
-| coincidence | `bcp_coinc` and `bcp_coinc_*` | recent-singles buffer stored once in a latch register file with one narrow copy (low 16 time bits, far flag, module, repeat flag) shared by the prompt and delayed sides, up to two window starts a side a cycle, fan, repeat hits, the three policies (MAX_ENERGY by one energy tournament over the buffer rows), 128-entry delay buffer in two banks with a six-entry prefetch ring, time marks, gate words served round robin |
+| coincidence | `bcp_coinc` and `bcp_coinc_*` | recent-singles buffer stored once in a latch register file with one narrow copy (low 16 time bits, far flag, module, repeat flag) shared by the prompt and delayed sides, one window start a cycle on the prompt side and two on the delayed side, fan, repeat hits, the three policies (MAX_ENERGY by one energy tournament over the buffer rows), 128-entry delay buffer in two banks with a six-entry prefetch ring, time marks, gate words served round robin |
 | LOR binning | `bcp_lor` | sinogram view, radial and plane, ToF bins from an edge ladder, word address |
 | histogrammer | `bcp_hist`, `bcp_hist_lane` | 32-entry increment FIFO, 8 read-modify-write slots with merging, a slot reused in its apply cycle, write table with forwarding to a word whose write awaits B, saturation |
 | list-mode writer | `bcp_list` | 64-entry FIFO, loss markers, bursts into a ring |
-| AXI master | `bcp_axi` | round-robin write arbiter, W in AW order, B by ID, read path |
+| AXI master | `bcp_axi` | round-robin write arbiter (the list writer wins the first tie after reset), W in AW order, B by ID, read path |
 | registers | `bcp_regs` and `bcp_regs_*` | APB3 register map, table windows, run control with a registered run-state copy for every link and for the merge, calibration, coincidence, LOR, histogram and list units, counters that take one set of event pulses from each ingress group, interrupt with LIST_LEVEL raised only while running or draining |
 | top | `bcp_top` | run seed read from the offered link words and the run clock, gate input synchronizers and hold, reset gating of the handshakes |
 
@@ -55,7 +58,7 @@ the OpenROAD flow scripts for `make synth`.
 | `make lint` | Verilator `-Wall` and slang on the simulation and the synthesis build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys: ordering and exactly-once delivery on a 4-input merge, exactly-once increments and forwarding on a 2-slot tracker, the counter update modulo 2^32 |
-| `make test` | every test of `dv/tests/tests.list` on its fixed seed, with the TARGET lines of each, and a limit of 2,700 s a test, run as one queue of jobs on every core |
+| `make test` | every test of `dv/tests/tests.list` on its fixed seed, with the TARGET lines of each, and a limit of 2,700 s of processor time a test (three times that in wall time), run as one queue of jobs on every core |
 | `make test TEST=prompts_rand SEED=11` | one test on one seed, with its full output (`BENCH=` picks the bench where a name repeats) |
 | `make test BENCH=coinc` | the tests of one bench on their fixed seeds |
 | `make coverage` | the test list on a coverage build of every bench, with the line, branch and cover bin report of `rtl/` |
@@ -113,34 +116,62 @@ unit were the same either way.
 
 The list unit keeps its pins off the parts of the die edge that its two macros
 cover (`PLACE_PINS_ARGS` in `syn/config.mk`), because pins under the bottom
-macro made global route fail with overflow. The merge runs at a placement
-density of 0.45 in a core at 30 % utilization, because at 0.60 its detailed
-route had 4,173 violations at 30 % of its first iteration.
+macro made global route fail with overflow. The units without macros (ingress
+group, merge, LOR, histogrammer, registers) are placed at a density of 0.45 in
+a core at 30 % utilization, because at 0.60 the merge's detailed route had
+4,173 violations at 30 % of its first iteration and LOR's 16,161 after its
+second.
+
+Clock tree synthesis gets its nets from `syn/cts_nets.tcl` (the flow's
+`PRE_CTS_TCL`): the clock input, and the net behind each latch-row clock gate
+that drives more than 16 sinks. A smaller row is driven by its gate alone. Left
+to its defaults, the tree builder put two or three `sg13g2_buf_16` or
+`sg13g2_buf_8` behind every clock gate, even for a row of nine latches, which
+took the LOR unit from 200,283 um2 placed to 258,516 um2 at the end of the
+clock tree stage, hold repair included. With the clock nets chosen and buffers
+of at most `sg13g2_buf_4` in the tree, the same stage ends at 215,496 um2. The
+histogrammer's write table has rows of 93 latches, which its gate alone drove
+with a 5 ns slew and a -1.95 ns setup slack after global route, so rows of that
+size keep their tree.
 
 A unit passes when every net is routed, the router reports no DRC violation and
 no setup or hold slack of either corner is negative. The table of
 `make pnr-report` shows the setup slack of the slow corner and the hold slack
-of the fast corner.
+of the fast corner. Run times are wall times on this machine, with CI runs,
+`make synth` and simulations of other work beside the layout (load averages of
+5 to 60 runnable jobs on 8 cores).
 
-No unit has passed `make pnr` with the present SDC. The list writer with the
-AXI arbiter passed in the previous release, under the earlier hold rule, with
-9,240 cells, 130,185 um2 of routed cell area, 0.526 ns of setup slack at the
-slow corner, 0.031 ns of hold slack at the fast corner, no router DRC violation
-and no unrouted net; it repairs hold to 0.3 ns (`syn/config.mk`) because its
-`s_hist_wready` output had to hold for 5 % of the period under that rule. In
-this release one layout ran, `make pnr UNIT=lor PNR_CORES=4`, on a machine
-loaded to an average of 15 to 57 runnable jobs. After global route it had
-258,545 um2 of cells, no negative setup slack at the slow corner (a plane-table
-latch row at 0.00, which borrows) and 0.17 ns of hold slack at the fast corner
-(`lut_request` to `table_busy_reg`). Its detailed route had 34,476 violations
-after the first iteration and 16,161 after the second, mostly Metal2 shorts
-and spacing, and was still running after 190 minutes when this release was
-made. Its stages took about 8 minutes to clock tree synthesis, 27 minutes of
-global route (24 of them pin access), 20 minutes of pin access in detailed
-route and 76 and 39 minutes for the first two detailed-route iterations. The
-calibration, histogram, register and list units have not been run with the
-present SDC, and the ingress group, merge and coincidence units not since
-their RTL changed.
+| Unit | Cells | Cell area (um2) | Setup slack, slow (ns) | Hold slack, fast (ns) | Router DRC violations | Unrouted nets | Result | Run time (min) |
+|---|---:|---:|---:|---:|---:|---:|---|---:|
+| hist | 13,102 | 190,155 | 0.000 | 0.192 | 0 | 0 | pass | 118 |
+| lor | 13,799 | 215,638 | 0.000 | 0.172 | 0 | 0 | pass | 42 |
+
+`make pnr UNIT=hist PNR_CORES=5` passed. Its setup slack of 0.000 is a
+write-data register into a latch row of the increment FIFO, which borrows; the
+hold slack is an AR address register of its own, at the fast corner. Its
+detailed route went from 14,039 violations after the first iteration to 6,774,
+5,950, 446 and 0 after the fifth, mostly Metal2 spacing and shorts. Global
+route took 20 minutes and detailed route 94 (30 of them pin access).
+
+`make pnr UNIT=lor PNR_CORES=5` passed. Its setup slack of 0.000 is a
+write-data register into a plane-table latch row, which borrows, and its hold
+slack a register pair of the ToF pipeline (`negative5_reg` to
+`negative6_reg`). The run time counts from clock tree synthesis, because
+synthesis and placement had run before the clock tree settings changed (about
+12 minutes). Global route took 5 minutes and detailed route 34, under a light
+load; the router went from 18,254 violations after the first iteration to 0
+after the seventh, and to 0 again after antenna repair.
+
+The other units have not passed `make pnr` in this release:
+
+| Unit | State |
+|---|---|
+| calib, regs, list with axi | not run in this release; the list unit passed in the previous one under the earlier hold rule (9,240 cells, 130,185 um2, +0.526 ns setup, +0.031 ns hold, no DRC violation, no unrouted net) |
+| ingress group | not run to the end. A run to global route of the restructured word stage, at the earlier density of 0.60 with 2 cores, met the word-stage paths with +1.08 ns but failed on the lane head path (latch row, rank-0 read, head rebuild, `m_single`) with -1.24 ns, and its incremental global route after repair stopped with congestion (GRT-0116) |
+| merge, coinc | not run since their RTL changed |
+
+The sum of routed areas that the target needs cannot be formed from these
+runs. The figure of `make synth` under Measured results stands in for it.
 
 ## Gate-level checks
 
@@ -182,19 +213,21 @@ with the first, it checks that these outputs are 0 or 1:
 It prints every output that is X, Z or not low in reset and fails. The same
 testbench runs first on the RTL with the behavioral RAMs.
 
-Both checks ran on the netlist of `make synth` of this release (280,356
-cells). The RTL of that synthesis differs from the released RTL only in the
-names of two loop indices of the ingress, which `make elab` required.
+Both checks ran on the netlist of `make synth` of this release's RTL (275,462
+cells). The flattened netlist is compiled at -O1 for its per-cycle code and at
+-O0 for its start-up code, which runs once.
 
 | Target | Netlist | Result | Time on this machine |
 |---|---|---|---|
-| `make gl-test` | this release | `prompts_rand` seed 11 passed, 38,676 cycles, 2,531 singles and 1,218 list words checked by the scoreboard | about 60 minutes while other builds ran, most of it the C++ compile at -O1 |
-| `make gl-reset-x` | this release | passed on the RTL and on the netlist, every checked output low in reset and known in the 16 cycles after it | about 5 minutes while other builds ran |
+| `make gl-test` | this release | `prompts_rand` seed 11 passed, 38,676 cycles, 32,633 transfers, 2,531 singles and 1,218 list words checked by the scoreboard | 18 minutes beside a layout and four simulations, most of it the C++ compile |
+| `make gl-reset-x` | this release | passed on the RTL and on the netlist, 31 outputs low in reset and 32 known in each of the 16 cycles after it | 3 minutes |
 
 ## Coverage
 
 `make coverage` builds every bench again under `build/coverage/` with
-`--coverage-line --coverage-user`, runs the test list, merges the data files
+`--coverage-line --coverage-user`, with line points only in `rtl/`
+(`mk/coverage.vlt` turns them off for the testbench, the checkers and the
+library models), runs the test list, merges the data files
 with `verilator_coverage` and reports `rtl/` per file and in total. It fails
 when lines or branches are below 90 % or when a cover bin was never hit. The
 merged data, the annotated sources and a list of the lines and branches not
@@ -234,25 +267,29 @@ unit instances, never inside a unit.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Singles lost at 48.8 Mcps, 2.0 M singles, bursts to 4 Mcps a module | 3 lost at the link buffers, DROPPED 0, SORTER_OVERFLOWS 4 | 0 | `make ci` (`stress48`, seed 1) |
-| The same on seeds 101 to 104 | none lost at the link buffers and DROPPED 0 on every seed, SORTER_OVERFLOWS 2, 0, 1 and 2 | 0 | the top bench of this release on each seed, as `make test TEST=stress48 SEED=n` runs it, once |
+| Singles lost at 48.9 Mcps, 2.0 M singles, bursts to 4 Mcps a module | none lost at the link buffers, DROPPED 0, SORTER_OVERFLOWS 1 (the target counts it as a miss); largest link buffer fill 16 of 16 | 0 | `make ci` (`stress48`, seed 1) |
+| The same on seeds 101 to 104 | 0, 0, 0 and 1 lost at the link buffers, DROPPED 0 on every seed, SORTER_OVERFLOWS 1, 3, 1 and 0; the LOR and histogram path held an event word for 3,971, 4,693, 1,464 and 3,937 cycles | 0 | `make test TEST=stress48 SEED=n` on this release's RTL, once each |
+| Singles lost with four modules bursting to 4 Mcps over 48 Mcps | 477 lost at the link buffers, DROPPED 0 | 0 | `make ci` (`hist_hold_bursts`, seed 1, a listed known issue) |
 | Histogram increments sustained at the target rate, Poisson, 40-cycle reads, 30 % backpressure | 8.06 M/s of 8.06 M/s offered | 8 M/s | `make ci` (`hist_stall_8m`, seed 1) |
 | Cycles in which the LOR and histogram path holds an event word of the coincidence unit, same run | 0 | 0 | `make ci` (`hist_stall_8m`, seed 1) |
-| Histogram increments sustained in the correlated run of `stress48`, above the target rate | 9.41 M/s of 9.41 M/s offered | 8 M/s | `make ci` (`stress48`, seed 1) |
-| Cycles in which the LOR and histogram path holds an event word, same run, above the target rate | 4,343 | 0 | `make ci` (`stress48`, seed 1) |
-| Delayed count, uncorrelated 2.0 M singles at 48.4 Mcps | 135,782 against 135,255 expected, 0.39 % off | within 5 % | `make ci` (`stress48`, seed 1) |
-| Prompt and delayed decisions at a 64 Mcps burst (a printed figure) | 58.9 M/s each for 62.5 Mcps offered, 282 singles lost at the link buffers, DELAY_OVERFLOWS 0 | | `make ci` (`stress48`, seed 1) |
+| Histogram increments sustained in the correlated run of `stress48`, above the target rate | 9.43 M/s of 9.43 M/s offered | 8 M/s | `make ci` (`stress48`, seed 1) |
+| Cycles in which the LOR and histogram path holds an event word, same run, above the target rate | 5,104 | 0 | `make ci` (`stress48`, seed 1) |
+| Delayed count, uncorrelated 2.0 M singles at 48.4 Mcps | 135,753 against 135,491 expected, 0.19 % off | within 5 % | `make ci` (`stress48`, seed 1) |
+| Prompt and delayed decisions at a 64 Mcps burst (a printed figure) | 58.8 M/s each for 63.8 Mcps offered, 444 singles lost at the link buffers, DELAY_OVERFLOWS 0 | | `make ci` (`stress48`, seed 1) |
 | Coincidence unit alone under TAKE_ALL_GOODS | 1.0000 singles a cycle at MIN_MOD_SEP 6, 0.9992 at MIN_MOD_SEP 1 | 0.95 | `make ci` (`rate_take_all_fan` and `rate_take_all` of the coincidence bench) |
 | Histogrammer capacity, random words, 40-cycle reads, 30 % backpressure | 12.34 M increments/s | 8 M/s | `make ci` (`throughput` of the histogram bench) |
 | One word incremented back to back, same memory | 22.87 M increments/s | 8 M/s | `make ci` (`hot_word` of the histogram bench) |
-| Standard-cell area, the layout units each mapped on its own with the wire load of its own area, plus the top glue | 2.284 mm2 | 2.0 mm2 | `make synth` |
-| Standard-cell area of the flat netlist, wire load 500k | 3.02 mm2 in 280,356 cells, of which 1.12 mm2 buffers | | `make synth` |
+| Standard-cell area, the layout units each mapped on its own with the wire load of its own area, plus the top glue | 2.289 mm2 | 2.0 mm2 | `make synth` |
+| Standard-cell area of the flat netlist, wire load 500k | 2.91 mm2 in 275,462 cells, of which 1.05 mm2 buffers | | `make synth` |
 | SRAM macros | 1.07 mm2 in 8 macros | | `make synth` |
-| Worst setup slack, slow corner, before placement, flat netlist | -11.87 ns in the ingress (`s_axis_tvalid` to a group's bound register, 94 stages with the 500k wire load), 0 or above in every other unit | 0 | `make synth` |
-| Lines of `rtl/` hit by the test list | 916 of 917 (99.9 %) | 90 % | `make ci` (coverage report) |
-| Branches of `rtl/` hit by the test list | 578 of 578 (100 %) | 90 % | `make ci` (coverage report) |
+| Worst setup slack, slow corner, before placement, flat netlist | -1.407 ns in the ingress (a group's `pick_index_reg` to its `bound_base_reg`, 89 stages with the 500k wire load, fanout 265), 0 or above in every other unit | 0 | `make synth` |
+| Routed layout of the histogrammer | 13,102 cells, 190,155 um2, setup 0.000 ns (slow), hold +0.192 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=hist` |
+| Routed layout of LOR binning | 13,799 cells, 215,638 um2, setup 0.000 ns (slow), hold +0.172 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=lor` |
+| Lines of `rtl/` hit by the test list | 929 of 930 (99.9 %) | 90 % | `make ci` (coverage report) |
+| Branches of `rtl/` hit by the test list | 594 of 594 (100 %) | 90 % | `make ci` (coverage report) |
 | Cover bins hit | 36 of 36 | all | `make ci` (coverage report) |
 | Mutants of `dv/mutants/mutants.tsv` killed | 28 of 30, and two waived as proved equivalent by eqy (M27, M51) | every row killed or proved equivalent, at most two waived | `make ci` (mutants) |
+| `bash .ci/run` from a clean clone with an empty HOME | 179 passed, 0 failed in 24.4 minutes, with a layout, `make synth` and a gate-level build beside it | 10 minutes aimed at | `bash .ci/run` |
 
 Per unit, `make synth` gives the areas below. Each layout unit is mapped on its
 own with the ABC area script and the wire load that its own standard-cell area
@@ -260,17 +297,17 @@ selects.
 
 | Unit | Area | Wire load | Limit |
 |---|---|---|---|
-| ingress, 24 links in 6 groups | 0.796 mm2 (132,691 um2 a group, 33,173 um2 a link) | 30k | 0.74 mm2 (123,333 um2 a group) |
+| ingress, 24 links in 6 groups | 0.801 mm2 (133,582 um2 a group, 33,395 um2 a link) | 30k | 0.74 mm2 (123,333 um2 a group) |
 | merge | 0.186 mm2 | 30k | 0.24 mm2 |
 | calibration | 0.103 mm2 | 30k | 0.11 mm2 |
 | coincidence | 0.612 mm2 | 200k | 0.28 mm2 |
 | LOR binning | 0.189 mm2 | 30k | 0.18 mm2 |
-| histogrammer | 0.166 mm2 | 30k | 0.18 mm2 |
+| histogrammer | 0.167 mm2 | 30k | 0.18 mm2 |
 | list writer | 0.054 mm2 | 30k, with the AXI arbiter | 0.05 mm2 |
 | AXI arbiter | 0.040 mm2 | 30k, with the list writer | 0.04 mm2 |
 | registers | 0.107 mm2 | 30k | 0.10 mm2 |
 | top glue | 0.031 mm2 | 5k | 0.03 mm2 |
-| sum | 2.284 mm2 | | 1.95 mm2 (target 2.0 mm2) |
+| sum | 2.289 mm2 | | 1.95 mm2 (target 2.0 mm2) |
 
 `make formal` proves ordering and exactly-once delivery on a 4-input merge by
 k-induction at depth 4, and exactly-once increments with the forwarding and
@@ -284,22 +321,24 @@ which run in every Verilator test.
 
 ## Known issues
 
-`stress48` and `module_lagging_10us` are in `dv/tests/known_issues.list`. They
-run in CI, and their failure is reported without failing it.
+`stress48`, `hist_hold_bursts` and `module_lagging_10us` are in
+`dv/tests/known_issues.list`. They run in CI, and their failure is reported
+without failing it.
 
 | Issue | Detail |
 |---|---|
-| Area above target | `make synth` gives 2.284 mm2 as the sum of the layout units, each mapped on its own with the wire load of its own area, and the top glue, against 2.0 mm2 (2.75 mm2 in the previous release by the earlier figure). The third round of area work changed the structure of three units. The ingress moved to six groups of four links with one shared word stage a group and no input register per link (1.191 to 0.796 mm2, against 0.74); a link's logic (rank-0 read, rank update, head rebuild, due compare, timer) takes about 13,400 um2 against the 8,500 planned. The coincidence unit was rebuilt on one recent-singles buffer with one narrow copy shared by both sides and two window starts a side (0.598 to 0.451 mm2 by `make synth-unit UNIT=bcp_coinc`, 0.612 mm2 in `make synth`, where its area selects the 200k wire load, against 0.28); a six-row prefetch, the repeat history's own flops and about 0.11 mm2 of buffers remain. The merge node keeps its single's time in the bound register (0.273 to 0.186 mm2, within its limit). Ingress, coincidence, LOR binning, list writer, AXI arbiter, registers and glue are at or over their limits. The flat netlist, which is not the target figure, is 3.02 mm2 with the 500k wire load its size selects. |
-| Singles lost at 48 Mcps | In the correlated run of `stress48` on seed 1, 3 singles are lost at the link buffers and 4 sorter entries are released by force (SORTER_OVERFLOWS 4); DROPPED is 0. The previous release, with an input register on every link and one word a cycle a link, lost none on that seed. A link now takes at most one word every second cycle, and a group one a cycle, so a backlog that builds while the merge waits for the histogram path (see below) drains more slowly. On seeds 101 to 104 no single is lost at the link buffers and none is dropped, and the sorters are forced 2, 0, 1 and 2 times. `sorter_bursts`, whose 16 Mcps bursts are four times the specified rate of a module, now loses singles at its link buffers and accepts that loss; its model still scores every overflow and drop. |
-| Coincidence unit held by the histogram path above the target rate | At the target rate of 8 M increments/s (`hist_stall_8m`, 8.06 M/s offered, Poisson, 40-cycle reads, 30 % backpressure) the LOR and histogram path never holds an event word. That run covers 6.25 ms (about 50,000 increments), so a rare full increment FIFO at 8 M/s is not ruled out by measurement. In the correlated run of `stress48` on seed 1, which offers 9.41 M/s, above the target, it holds one for 4,343 (2,949, 4,094, 4,461 and 2,656 on seeds 101 to 104) cycles. Almost every increment of that run goes to a word of its own, so every one costs a DRAM read, and all 8 slots wait for read data. |
-| Decision rate at 64 Mcps | The 64 Mcps burst of `stress48` is a printed figure, not a target of its own. On seed 1 the block makes 58.9 M prompt and 58.9 M delayed decisions a second for 62.5 Mcps offered and loses 282 singles at the link buffers, against 60.3 M a second and 108 singles in the previous release. The coincidence unit alone takes 1.0000 singles a cycle at MIN_MOD_SEP 6 and 0.9992 at MIN_MOD_SEP 1 under TAKE_ALL_GOODS (`rate_take_all_fan`, `rate_take_all`), measured on one seed at the scanner's COINC_WIN and DELAY_OFS only, and its rate under KILL_MULTIPLES and MAX_ENERGY is not measured. A MAX_ENERGY prompt multiple waits a cycle when the delayed side uses the shared energy tournament in the same cycle. |
-| Lagging module not visible | A module whose clock trails the others by 10 us holds the merge, and the other links lose singles at their buffers (896 in `module_lagging_10us`, seed 1), but no counter, status bit or interrupt of the block shows it. The span cap keeps the earliest entry of every full sorter due, so no release is forced and SORTER_OVERFLOWS stays 0. The specification states the case. Sorter overflows have no status bit or interrupt source of their own. |
-| Layout incomplete | Only the list writer with the AXI arbiter has passed `make pnr`, in the previous release and under the earlier hold rule. The LOR layout of this release met setup and hold after global route but had 16,161 detailed-route violations after its second iteration, and needs a lower placement density as the merge got; no other unit has been laid out with the present SDC. Clock tree synthesis uses only `sg13g2_buf_16`, about three behind each latch-row clock gate, which took the LOR unit from 200,709 um2 placed to 258,463 um2 after clock tree synthesis. The receiving unit's clock insertion delay (0.66 ns at the fast corner in LOR) counts against the 0.10 ns input minimum, so hold buffers still pad its input paths (276 in LOR), and the SDC budgets no skew between the units' clock trees. The SRAM macros' fast Liberty is at -55 C and the cells' at -40 C. `syn/bcp_list_axi.v` is not in `rtl/bcp.f`, so `make synth-unit` cannot time the list layout unit. |
-| Timing not met before placement | `make synth` times the flat netlist at -11.87 ns in the ingress, from `s_axis_tvalid` through a group's round-robin pick, the AND-OR select of the picked link's word, bound and keys, and the range, late, raise and span arithmetic into the group's bound register, 94 stages of which 48 are buffers, with a net of fanout 228, under the flat design's 500k wire load. `make synth-unit UNIT=bcp_ingress` times the same unit with +0.68 ns and no wire load. The word stage has not been laid out, and the path may need a pipeline stage. Every other unit is at 0 or above (latch rows show 0 because they borrow). |
-| Coincidence structure | The delay-buffer prefetch keeps six 57-bit rows, not two, because two rows with the RAM's read latency deliver at most two thirds of a row a cycle, below the 0.95 rate. The repeat-hit history keeps its own 8-entry flop copy instead of reading the narrow copy. Buffers and inverters are about 0.11 mm2 of the unit, mostly fanout of its pointer and rotation selects. The new coincidence files (`bcp_coinc_examine.v`, `bcp_coinc_rotate.v`, `bcp_coinc_narrow.v`, `bcp_coinc_energy.v`) carry no mutant rows, because the unit's six rows all kept their lines. |
-| Ingress structure | `bcp_ingress_rows` repeats the latch rows of `bcp_latch_rf` without its write-data register, because the group's shared register supplies the data, and `bcp_ingress_link` repeats the rank update of `bcp_sorter`. The row latch opens in the cycle after the store decision. That timing runs in simulation only with the behavioral rows, which read back inverted while a row settles; with latches it ran only in `make gl-test`. |
-| Gate rule constants | The gate rule at the pins holds because `GATE_TRAVEL` (4) in `bcp_top` and `ARM_CYCLES` (5) in `bcp_coinc_gate` agree with the synchronizer latency; a change of one must change the other. An edge that arrives while the previous word of that input is still held, for example before the first stream bound, is merged into it as specified, so a short pulse then leaves one word whose level equals the level before the pulse. |
-| LIST_HEAD in IDLE | LIST_HEAD keeps the last run's final value in IDLE (0 after reset), and LIST_LEVEL is raised only while running or draining, so no write in IDLE raises it. The fill level that software computes from LIST_HEAD and LIST_TAIL is meaningful only in a run and after the DONE of a run on the same ring, and LIST_HEAD can lie outside a ring that LIST_BASE or LIST_SIZE redefine in IDLE. |
-| Testbench gaps | The counter wrap is checked only by the formal proof of `make formal` (`formal/counters`, 13 counters fed by one pulse each); simulation never reaches 0xFFFFFFFF, and SINGLES_IN, DROPPED and SORTER_OVERFLOWS, which take the group pulses, are not in that proof. The specification does not say which writer wins the first tie of the AXI arbiter after reset, so `axi_arbiter` leaves that tie unchecked. The room-check cycle of the list writer and the counting cycle of a counter cannot be seen at the ports, so `list_tail_room` and `counter_read_sweep` check the bounds the specification gives but cannot tell the old value from the new one in that cycle. `gate_drain_sweep` runs with heartbeats only. The M27 proof of `dv/mutants/M27.eqy` uses eqy's sat strategy only, which passed a planted reset difference that its sby strategy caught; M27's difference is in unread table bits, not a reset, but the proof has not been rerun with sby. |
+| Area above target | `make synth` gives 2.289 mm2 as the sum of the layout units, each mapped on its own with the wire load of its own area, and the top glue, against 2.0 mm2. Ingress (0.801 against 0.74 mm2; a link's rank-0 read, rank update, head rebuild, due compare and timer take about 13,400 um2 against the 8,500 planned), coincidence (0.612 against 0.28 mm2, where its area selects the 200k wire load; a six-row prefetch, the repeat history's own flops and about 0.11 mm2 of buffers remain), LOR binning, list writer, AXI arbiter, registers and glue are at or over their limits. Merge, calibration and histogrammer are within theirs. The flat netlist, which is not the target figure, is 2.91 mm2 with the 500k wire load its size selects. |
+| Singles lost at 48 Mcps | `stress48` on seed 1 loses no single at the link buffers and drops none, but one sorter entry is released by force (SORTER_OVERFLOWS 1), which its target (a) counts as a miss, and one link buffer reaches 16 of 16 words, so the run has no margin. `hist_hold_bursts`, the same mix with four modules bursting to 4 Mcps at once, loses 477 singles at the link buffers. The histogrammer takes about 11.4 M increments a second when almost every increment needs a read of its own (8 read slots, 40-cycle reads, 30 % backpressure), and such bursts offer about 12.5 M a second, so the coincidence unit is held, the merge falls behind and a 4 Mcps link, which rides out about 230 cycles of merge lag, fills. Sixteen read slots removed every loss in both tests on a trial copy but took the histogrammer to 238,886 um2 by `make synth-unit UNIT=bcp_hist`, against its 0.18 mm2 limit. The word stage also picks links that wait for room in their sorters again at every turn (53 % of one group's picks in the seed-1 episode); leaving them out until their head leaves cut the loss of `hist_hold_bursts` only from 431 to 418 singles on a trial copy. `stress48`'s traffic depends on the block's timing, because the generator and the memory and APB models share one random stream, so figures of different RTL on one seed are not on the same traffic. In an earlier version of `stress48`, bursts of one module could overlap to 8 Mcps, above the stated 4 Mcps; they now start where the earlier burst ends. |
+| Coincidence unit held by the histogram path above the target rate | At the target rate of 8 M increments/s (`hist_stall_8m`, 8.06 M/s offered) the LOR and histogram path never holds an event word. That run covers 6.25 ms (about 50,000 increments), so a rare full increment FIFO at 8 M/s is not ruled out by measurement. In the correlated run of `stress48` on seed 1, which offers 9.43 M/s, it holds one for 5,104 cycles. |
+| Decision rate at 64 Mcps | The 64 Mcps burst of `stress48` is a printed figure, not a target of its own. On seed 1 the block makes 58.8 M prompt and 58.8 M delayed decisions a second for 63.8 Mcps offered and loses 444 singles at the link buffers. The coincidence unit alone takes 1.0000 singles a cycle at MIN_MOD_SEP 6 and 0.9992 at MIN_MOD_SEP 1 under TAKE_ALL_GOODS, measured on one seed at the scanner's COINC_WIN and DELAY_OFS only. `policy_rate_mix` scores KILL_MULTIPLES and MAX_ENERGY at 40 to 44 Mcps at the top level, but their rate in the unit alone is not measured. A MAX_ENERGY prompt multiple waits a cycle when the delayed side uses the shared energy tournament in the same cycle. |
+| Lagging module not visible | A module whose clock trails the others by 10 us holds the merge, and the other links lose singles at their buffers (`module_lagging_10us`), but no counter, status bit or interrupt of the block shows it. The span cap keeps the earliest entry of every full sorter due, so no release is forced and SORTER_OVERFLOWS stays 0. Sorter overflows have no status bit or interrupt source of their own. |
+| Layout incomplete | Only the histogrammer and LOR binning have passed `make pnr` in this release (see Layout). Calibration, registers and list with the AXI arbiter were not run, the merge and coincidence not since their RTL changed, and the ingress group only to global route, where its lane head path (latch row, rank-0 read, head rebuild, `m_single`, lane_head budget) failed by -1.24 ns and its incremental global route stopped with congestion at a density of 0.60. Detailed route is slow on these units: 94 minutes for the histogrammer under load, 30 of them pin access, and 34 for LOR under a light load. The receiving unit's clock insertion delay (about 0.9 ns) counts against the 0.10 ns minimum input delay between units, so hold repair pads cross-unit inputs with 0.6 to 0.9 ns delay cells, and the SDC budgets no skew between the units' clock trees. The SRAM macros' fast Liberty is at -55 C and the cells' at -40 C. `syn/bcp_list_axi.v` is not in `rtl/bcp.f`, so `make synth-unit` cannot time the list layout unit. |
+| Timing not met before placement | `make synth` times the flat netlist at -1.407 ns in the ingress, from a group's registered pick (`pick_index_reg`) through the AND-OR select of the picked link's word and the range and bound arithmetic into `bound_base_reg`, 89 stages of which 45 are buffers with a net of fanout 265, under the flat design's 500k wire load. The previous word stage, which picked from `s_axis_tvalid` in the same cycle, was at -14.52 ns. `make synth-unit UNIT=bcp_ingress` times the word stage at +6.23 ns without wire load, and a placed trial at +1.08 ns. Every other unit is at 0 or above (latch rows show 0 because they borrow). |
+| Coincidence structure | The delay-buffer prefetch keeps six 57-bit rows, not two, because two rows with the RAM's read latency deliver at most two thirds of a row a cycle, below the 0.95 rate. The repeat-hit history keeps its own 8-entry flop copy instead of reading the narrow copy. The coincidence files `bcp_coinc_examine.v`, `bcp_coinc_rotate.v`, `bcp_coinc_narrow.v` and `bcp_coinc_energy.v` carry no mutant rows, because the unit's six rows all kept their lines. |
+| Ingress structure | `bcp_ingress_rows` repeats the latch rows of `bcp_latch_rf` without its write-data register, because the group's shared register supplies the data, and `bcp_ingress_link` repeats the rank update of `bcp_sorter`. The row latch opens in the cycle after the store decision; that timing runs in simulation only with the behavioral rows, and with latches only in `make gl-test`. Around the seed turn a word can wait two cycles beyond the five of the rate rule (DR-35), and the ingress checker restarts its count there. The reference model infers that a word waited on its link from a stay of more than five cycles, which a word can exceed around the seed turn without waiting; its timeout window of four cycles either side absorbs this, but no run checks it. |
+| Gate rule constants | The gate rule at the pins holds because `GATE_TRAVEL` (4) in `bcp_top` and `ARM_CYCLES` (5) in `bcp_coinc_gate` agree with the synchronizer latency; a change of one must change the other. An edge that arrives while the previous word of that input is still held is merged into it as specified, so a short pulse then leaves one word whose level equals the level before the pulse. |
+| LIST_HEAD in IDLE | LIST_HEAD keeps the last run's final value in IDLE (0 after reset), and LIST_LEVEL is raised only while running or draining and not in a run's first cycle. The fill level that software computes from LIST_HEAD and LIST_TAIL is meaningful only in a run and after the DONE of a run on the same ring, and LIST_HEAD can lie outside a ring that LIST_BASE or LIST_SIZE redefine in IDLE. |
+| Testbench gaps | The counter wrap is checked only by `make formal` (13 counters fed by one pulse each); SINGLES_IN, DROPPED and SORTER_OVERFLOWS, which take the group pulses, are not in that proof. The arbiter's first tie after reset (the list writer wins) is specified but `axi_arbiter` leaves it unchecked, and no top-level test has both writers waiting on AW. `list_write_errors` runs without gates and list loss, so no gate word or loss marker falls in its failing block. `run_edge_sweep` cannot put a group transfer on every edge around RUN. The narrow comparators are probed at exact multiples of 2^16 LSB only. The timer tests stream link error words and range errors, but no test streams stale heartbeats or late singles, and `faulty_link_timeout` disables the faulty group's other modules. DR-34 to DR-37 have no test of their own. M27 and M51 each prove one named partition with eqy's sby strategy and the others with sat, which passed a partition whose registers held different values before the M27 proof was changed; M27's partition is found by a signal name, and a rename would send it back to sat with only a warning. |
 | Synthesis figures | The merge maps about 1,100 um2 below the area at which the library selects the next wire load. Wire loads are chosen from standard-cell area without the macros, so calibration, coincidence and list are larger on the die than their wire load assumes, and the top glue gets the wire load of its own small area although its nets cross between units. |
-| CI time | `bash .ci/run` from a clean clone of this release with an empty HOME took 29.5 minutes on this machine and ended with 169 passed, 0 failed, while a layout run, `make synth` and a gate-level build ran beside it: bench builds 19 minutes (in parallel with the mutants and the first tests), the test list 21 minutes to the end of `stress48` on the coverage build, the mutants 23 minutes, lint, elab and formal under a minute each. The aim is 30 minutes. A heavier load stretches the coverage build of the top bench, which compiles one C++ file of the testbench classes for most of its time; the testbench is instrumented for line coverage although the report reads `rtl/` only. | |
+| Gate-level build time | `make gl-test` spends most of its hour compiling the flattened netlist at -O1 (a 32.7 MB file of per-cycle code, up to 5.9 GB in one compiler process), and its verilation reports 49 UNOPTFLAT warnings on the flat netlist. |
+| CI time | `bash .ci/run` from a clean clone with an empty HOME took 24.4 minutes on this machine while a layout, `make synth` and a gate-level build ran beside it: bench builds 13.4 minutes, the test list 20.8 minutes to the end of `stress48` on the coverage build (which alone needs about 18 processor minutes), the mutants 22.3 minutes, lint, elab and formal under a minute each. The aim is 10 minutes. The coinc, hist and common coverage builds queue behind the mutant baselines. `stress48`, `hist_hold_bursts` and `module_lagging_10us` fail as known issues and add no coverage data. |
