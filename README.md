@@ -146,6 +146,7 @@ of the fast corner. Run times are wall times on this machine, with CI runs,
 | hist | 13,102 | 190,155 | 0.000 | 0.192 | 0 | 0 | pass | 118 |
 | lor | 13,799 | 215,638 | 0.000 | 0.172 | 0 | 0 | pass | 42 |
 | regs | 9,654 | 126,761 | 0.607 | 0.191 | 0 | 0 | pass | 20 |
+| list | 10,342 | 143,735 | 0.412 | 0.207 | 0 | 0 | pass | 17 |
 
 `make pnr UNIT=hist PNR_CORES=5` passed. Its setup slack of 0.000 is a
 write-data register into a latch row of the increment FIFO, which borrows; the
@@ -170,11 +171,19 @@ data register of its own. Its routed area is 126,761 um2 against 107,473 um2
 in `make synth`. Placement and its repair ended at 116,722 um2, and hold
 repair then added 302 buffers and about 10,000 um2.
 
+`make pnr UNIT=list PNR_CORES=8` (the list writer with the AXI arbiter and its
+two FIFO macros) passed in 17 minutes under a light load. Its setup slack is
+the path from `s_valid` to `list_idle`, and its hold slack a read pointer into
+a FIFO macro. It still repairs hold to 0.3 ns (`syn/config.mk`), a setting
+made for the earlier hold rule, and hold repair inserted 918 buffers, which
+took its standard cells from about 104,000 um2 placed to 143,735 um2, more than
+the 130,185 um2 of the previous release's layout under that rule.
+
 The other units have not passed `make pnr` in this release:
 
 | Unit | State |
 |---|---|
-| calib, list with axi | not run in this release; the list unit passed in the previous one under the earlier hold rule (9,240 cells, 130,185 um2, +0.526 ns setup, +0.031 ns hold, no DRC violation, no unrouted net) |
+| calib | not run in this release |
 | ingress group | not run to the end. A run to global route of the restructured word stage, at the earlier density of 0.60 with 2 cores, met the word-stage paths with +1.08 ns but failed on the lane head path (latch row, rank-0 read, head rebuild, `m_single`) with -1.24 ns, and its incremental global route after repair stopped with congestion (GRT-0116) |
 | merge, coinc | not run since their RTL changed |
 
@@ -294,6 +303,7 @@ unit instances, never inside a unit.
 | Routed layout of the histogrammer | 13,102 cells, 190,155 um2, setup 0.000 ns (slow), hold +0.192 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=hist` |
 | Routed layout of LOR binning | 13,799 cells, 215,638 um2, setup 0.000 ns (slow), hold +0.172 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=lor` |
 | Routed layout of the register block | 9,654 cells, 126,761 um2, setup +0.607 ns (slow), hold +0.191 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=regs` |
+| Routed layout of the list writer with the AXI arbiter | 10,342 cells, 143,735 um2, setup +0.412 ns (slow), hold +0.207 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=list` |
 | Lines of `rtl/` hit by the test list | 929 of 930 (99.9 %) | 90 % | `make ci` (coverage report) |
 | Branches of `rtl/` hit by the test list | 594 of 594 (100 %) | 90 % | `make ci` (coverage report) |
 | Cover bins hit | 36 of 36 | all | `make ci` (coverage report) |
@@ -341,7 +351,7 @@ without failing it.
 | Coincidence unit held by the histogram path above the target rate | At the target rate of 8 M increments/s (`hist_stall_8m`, 8.06 M/s offered) the LOR and histogram path never holds an event word. That run covers 6.25 ms (about 50,000 increments), so a rare full increment FIFO at 8 M/s is not ruled out by measurement. In the correlated run of `stress48` on seed 1, which offers 9.43 M/s, it holds one for 5,104 cycles. |
 | Decision rate at 64 Mcps | The 64 Mcps burst of `stress48` is a printed figure, not a target of its own. On seed 1 the block makes 58.8 M prompt and 58.8 M delayed decisions a second for 63.8 Mcps offered and loses 444 singles at the link buffers. The coincidence unit alone takes 1.0000 singles a cycle at MIN_MOD_SEP 6 and 0.9992 at MIN_MOD_SEP 1 under TAKE_ALL_GOODS, measured on one seed at the scanner's COINC_WIN and DELAY_OFS only. `policy_rate_mix` scores KILL_MULTIPLES and MAX_ENERGY at 40 to 44 Mcps at the top level, but their rate in the unit alone is not measured. A MAX_ENERGY prompt multiple waits a cycle when the delayed side uses the shared energy tournament in the same cycle. |
 | Lagging module not visible | A module whose clock trails the others by 10 us holds the merge, and the other links lose singles at their buffers (`module_lagging_10us`), but no counter, status bit or interrupt of the block shows it. The span cap keeps the earliest entry of every full sorter due, so no release is forced and SORTER_OVERFLOWS stays 0. Sorter overflows have no status bit or interrupt source of their own. |
-| Layout incomplete | Only the histogrammer, LOR binning and the register block have passed `make pnr` in this release (see Layout). Calibration and list with the AXI arbiter were not run, the merge and coincidence not since their RTL changed, and the ingress group only to global route, where its lane head path (latch row, rank-0 read, head rebuild, `m_single`, lane_head budget) failed by -1.24 ns and its incremental global route stopped with congestion at a density of 0.60. Detailed route is slow on these units: 94 minutes for the histogrammer under load, 30 of them pin access, and 34 for LOR under a light load. The receiving unit's clock insertion delay (about 0.9 ns) counts against the 0.10 ns minimum input delay between units, so hold repair pads cross-unit inputs with 0.6 to 0.9 ns delay cells, and the SDC budgets no skew between the units' clock trees. The SRAM macros' fast Liberty is at -55 C and the cells' at -40 C. `syn/bcp_list_axi.v` is not in `rtl/bcp.f`, so `make synth-unit` cannot time the list layout unit. |
+| Layout incomplete | The histogrammer, LOR binning, the register block and the list writer with the AXI arbiter have passed `make pnr` in this release (see Layout). Calibration was not run, the merge and coincidence not since their RTL changed, and the ingress group only to global route, where its lane head path (latch row, rank-0 read, head rebuild, `m_single`, lane_head budget) failed by -1.24 ns and its incremental global route stopped with congestion at a density of 0.60. Detailed route is slow on these units: 94 minutes for the histogrammer under load, 30 of them pin access, and 34 for LOR under a light load. The receiving unit's clock insertion delay (about 0.9 ns) counts against the 0.10 ns minimum input delay between units, so hold repair pads cross-unit inputs with 0.6 to 0.9 ns delay cells, and the SDC budgets no skew between the units' clock trees. The list unit still repairs hold to 0.3 ns, a setting made for the earlier hold rule, and its 918 hold buffers add about 40,000 um2. The SRAM macros' fast Liberty is at -55 C and the cells' at -40 C. `syn/bcp_list_axi.v` is not in `rtl/bcp.f`, so `make synth-unit` cannot time the list layout unit. |
 | Timing not met before placement | `make synth` times the flat netlist at -1.407 ns in the ingress, from a group's registered pick (`pick_index_reg`) through the AND-OR select of the picked link's word and the range and bound arithmetic into `bound_base_reg`, 89 stages of which 45 are buffers with a net of fanout 265, under the flat design's 500k wire load. The previous word stage, which picked from `s_axis_tvalid` in the same cycle, was at -14.52 ns. `make synth-unit UNIT=bcp_ingress` times the word stage at +6.23 ns without wire load, and a placed trial at +1.08 ns. Every other unit is at 0 or above (latch rows show 0 because they borrow). |
 | Coincidence structure | The delay-buffer prefetch keeps six 57-bit rows, not two, because two rows with the RAM's read latency deliver at most two thirds of a row a cycle, below the 0.95 rate. The repeat-hit history keeps its own 8-entry flop copy instead of reading the narrow copy. The coincidence files `bcp_coinc_examine.v`, `bcp_coinc_rotate.v`, `bcp_coinc_narrow.v` and `bcp_coinc_energy.v` carry no mutant rows, because the unit's six rows all kept their lines. |
 | Ingress structure | `bcp_ingress_rows` repeats the latch rows of `bcp_latch_rf` without its write-data register, because the group's shared register supplies the data, and `bcp_ingress_link` repeats the rank update of `bcp_sorter`. The row latch opens in the cycle after the store decision; that timing runs in simulation only with the behavioral rows, and with latches only in `make gl-test`. Around the seed turn a word can wait two cycles beyond the five of the rate rule (DR-35), and the ingress checker restarts its count there. The reference model infers that a word waited on its link from a stay of more than five cycles, which a word can exceed around the seed turn without waiting; its timeout window of four cycles either side absorbs this, but no run checks it. |
