@@ -126,8 +126,8 @@ set unit_ports {
   }
   bcp_coinc {
     inputs {
-      block {rst_n gate_in}
-      register {run_state coinc_win delay_ofs policy min_mod_sep seed_valid seed_coarse}
+      block {rst_n}
+      register {run_state coinc_win delay_ofs policy min_mod_sep seed_valid seed_coarse gate_in}
       decided {s_valid s_single s_bound s_bound_valid s_closed}
       token {m_ready}
     }
@@ -280,15 +280,17 @@ if { $design eq "bcp_top" } {
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.006 [all_outputs]
 
-# gate_in is asynchronous and enters a two-flop synchronizer. syn/netlist_report.tcl
-# reads asynchronous_inputs to accept the flops behind these ports untimed.
-set asynchronous_inputs [get_ports -quiet gate_in]
-
+# The block's gate_in pins are asynchronous and enter a two-flop synchronizer.
+# Inside the block gate_in of the coincidence unit comes from a register of
+# the top and is timed as any register input. syn/netlist_report.tcl reads
+# asynchronous_inputs to accept the flops behind these ports untimed.
+#
 # Before placement rst_n reaches every flop of the block unbuffered, so the
 # full-block netlist times data pins only. Each unit layout buffers and
 # times it.
+set asynchronous_inputs {}
 if { $design eq "bcp_top" } {
-  lappend asynchronous_inputs [get_ports rst_n]
+  lappend asynchronous_inputs {*}[get_ports gate_in] [get_ports rst_n]
 }
 if { [llength $asynchronous_inputs] > 0 } {
   set_false_path -from $asynchronous_inputs

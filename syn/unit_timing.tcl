@@ -11,7 +11,8 @@ link_design $unit
 
 # A layout unit is timed with the port budgets of the block's SDC, and any
 # other module gets the chip's own 30 % share on every port. The reset is
-# still unbuffered here, so it is left untimed as in make synth.
+# still unbuffered here, so it is left untimed as in make synth, and so are
+# the block's gate_in pins, which enter their synchronizer.
 create_clock -name clk -period $clk_period [get_ports clk]
 if { $unit in {bcp_ingress bcp_merge bcp_calib bcp_coinc bcp_lor bcp_hist bcp_list_axi bcp_regs} } {
   set ::env(DESIGN_NAME) $unit
@@ -25,7 +26,11 @@ if { $unit in {bcp_ingress bcp_merge bcp_calib bcp_coinc bcp_lor bcp_hist bcp_li
   set_load 0.006 [all_outputs]
   set budgets "30 % of the period on every port"
 }
-foreach name {rst_n gate_in*} {
+set asynchronous_names {rst_n}
+if { $unit eq "bcp_top" } {
+  lappend asynchronous_names gate_in*
+}
+foreach name $asynchronous_names {
   set ports [get_ports -quiet $name]
   if { [llength $ports] > 0 } {
     set_false_path -from $ports
