@@ -180,6 +180,7 @@ module bcp_top (
   wire                                   delayed_truncated;
   wire                                   delay_overflow;
   wire                                   coinc_idle;
+  wire                                   coinc_finished;
 
   // lor unit
   wire                                   lor_valid;
@@ -389,10 +390,11 @@ module bcp_top (
   // coincidence unit only once it is idle, so a toggling input cannot hold off
   // DONE. The coincidence unit synchronizes the levels again.
   localparam GATE_TRAVEL = 4;
+  localparam GATE_SETTLE = GATE_TRAVEL + 1;
 
   wire [      GATES-1:0] gate_level;
   reg  [      GATES-1:0] gate_held_reg;
-  reg  [GATE_TRAVEL-1:0] gate_drain_reg;
+  reg  [GATE_SETTLE-1:0] gate_drain_reg;
   wire                   gate_settled;
 
   bcp_sync2 #(
@@ -405,8 +407,8 @@ module bcp_top (
   );
 
   always @(posedge clk) begin
-    if (!rst_n) gate_drain_reg <= {GATE_TRAVEL{1'b0}};
-    else gate_drain_reg <= {gate_drain_reg[GATE_TRAVEL-2:0], run_state == `BCP_STATE_DRAINING};
+    if (!rst_n) gate_drain_reg <= {GATE_SETTLE{1'b0}};
+    else gate_drain_reg <= {gate_drain_reg[GATE_SETTLE-2:0], run_state == `BCP_STATE_DRAINING};
   end
 
   always @(posedge clk) begin
@@ -414,9 +416,11 @@ module bcp_top (
     else if (!gate_drain_reg[1]) gate_held_reg <= gate_level;
   end
 
-  // A change sampled in the first four cycles of the drain is still on its way
-  // to the coincidence unit, which cannot yet show it as pending.
-  assign gate_settled = !(run_state == `BCP_STATE_DRAINING && !gate_drain_reg[GATE_TRAVEL-1]);
+  // The coincidence unit sees a change sampled at the edge of RUN = 0 four
+  // cycles later, and its registered idle drops a cycle after that. The list
+  // flush and the drain end therefore wait for gate_settled as well.
+  assign gate_settled = !(run_state == `BCP_STATE_DRAINING && !gate_drain_reg[GATE_SETTLE-1]);
+  assign coinc_finished = coinc_idle & gate_settled;
 
   // coincidence
   bcp_coinc coinc (
@@ -520,7 +524,7 @@ module bcp_top (
   assign hist_idle  = lor_idle & hist_unit_idle;
 
   // list writer
-  assign list_flush = (run_state == `BCP_STATE_DRAINING) & coinc_idle;
+  assign list_flush = (run_state == `BCP_STATE_DRAINING) & coinc_finished;
 
   bcp_list list (
       .clk          (clk),
@@ -685,7 +689,7 @@ module bcp_top (
       .bus_error_write  (bus_error_write),
       .bus_error_read   (bus_error_read),
       .merge_closed     (root_closed),
-      .coinc_idle       (coinc_idle & gate_settled),
+      .coinc_idle       (coinc_finished),
       .list_idle        (list_idle),
       .hist_idle        (hist_idle),
       .axi_idle         (axi_idle),
