@@ -272,9 +272,10 @@ Run control
 
 The run state is IDLE, RUNNING or DRAINING. Writing RUN = 1 in IDLE starts a
 run, and writing RUN = 0 while running starts the drain. The drain ends, and the
-state returns to IDLE with DONE set, once every sorter, merge node, window,
-buffer, FIFO, read-modify-write slot, queued write, awaited B response and list
-burst has finished. DONE is cleared by the next RUN = 1.
+state returns to IDLE with DONE set, once the coincidence unit has finished (see
+List ring) and every sorter, merge node, buffer, FIFO, read-modify-write slot,
+queued write, awaited B response and list burst has finished. DONE is cleared by
+the next RUN = 1.
 
 .. list-table::
    :header-rows: 1
@@ -283,7 +284,7 @@ burst has finished. DONE is cleared by the next RUN = 1.
      - RUN = 1 written
      - RUN = 0 written
    * - IDLE
-     - start a run (counters and status cleared, list pointers loaded)
+     - start a run (counters, status masks and STATUS BUS_ERROR cleared, IRQ_STATUS kept, list pointers loaded)
      - no effect
    * - RUNNING
      - no effect
@@ -419,10 +420,11 @@ A closed lane takes no more words into its sorter. Its bound then follows its
 earliest entry, so the entries leave in order, and it reports closed to the
 merge once its sorter is empty. Lanes close at the start of the drain (the edge
 at which RUN = 0 takes effect), at a timeout, or at the start of a run when
-disabled. A word whose outcome was registered in the last cycle of RUNNING is
-taken in the first cycle of DRAINING and discarded uncounted, like every word
-offered in the drain. A lane offers its earliest entry to the merge while
-that entry is at or below B, and shows B as its bound otherwise.
+disabled. The timer of a closed lane stops, so no lane times out in the drain. A
+word whose outcome was registered in the last cycle of RUNNING is taken in the
+first cycle of DRAINING and discarded uncounted, like every word offered in the
+drain. A lane offers its earliest entry to the merge while that entry is at or
+below B, and shows B as its bound otherwise.
 
 The block must lose none of 2 million singles, at a link or inside it, while
 the 24 modules send 48 Mcps in all as Poisson traffic with bursts to 4 Mcps a
@@ -473,13 +475,14 @@ min((raw x gain) >> 14, 4095). A single is accepted when E_LO <= energy <= E_HI
 and is otherwise counted as energy-rejected. The offset is added to the time.
 
 The offset can put the stream out of order by up to 1,023 LSB, so an 8-entry
-re-sort follows with bound (merge bound - 512 LSB). The merge bound travels
-through the lookup and multiply stages in step with the data. If the re-sort is
-full and a single waits to enter it, its earliest entry is forced out even when
-it is not yet at or below the bound. A later single that would go before an
-entry already released is dropped and counted as dropped. A single is counted
-as accepted when it leaves the re-sort. Singles of equal calibrated time leave
-the re-sort in merge order.
+re-sort follows with bound (merge bound - 512 LSB). Energy-rejected singles do
+not enter the re-sort. The merge bound travels through the lookup and multiply
+stages in step with the data. If the re-sort is full and a single waits to enter
+it, its earliest entry is forced out even when it is not yet at or below the
+bound. A later single that would go before an entry already released is dropped.
+A re-sort drop counts in DROPPED only, with no DROP_STATUS bit and no DROP
+source. A single is counted as accepted when it leaves the re-sort. Singles of
+equal calibrated time leave the re-sort in merge order.
 
 Coincidence
 -----------
@@ -598,21 +601,22 @@ in the drain gives no word in that run and is taken as part of the starting
 level of the next one. A toggling input therefore never delays DONE, and a
 recorded edge always reaches the list of its own run before DONE is set.
 
-A gate word carries the input number, the new level and the 40-bit coarse
-stream time of the cycle in which the coincidence unit sees the edge, four
-cycles after it is sampled. The coarse stream time is the coarse part of the
-stream bound, unwrapped to 40 bits from T0. It trails the detectors' clock by
-the link, sorter and merge latency, normally less than 64 coarse ticks, and
-never leads it. A gate word is written ahead of the next pair or mark that
-leaves the unit, so it stands among the words decided around its time, and the
-testbench checks its position no closer than that. Per input, gate words keep
-edge order. Held words of different inputs leave in round-robin order, so an
-input that toggles in every cycle cannot keep the others waiting. An edge seen
-before the stream has a bound is held, one per input, and stamped with the
-first bound. A run in which no link delivers a single or a heartbeat has no
-seed and writes no gate word. A pulse shorter than two cycles may be missed,
-and an edge that comes while the previous edge of that input is still held is
-merged into it (the held word takes the new level).
+A gate word carries the input number, the new level and the 40-bit coarse stream
+time of the cycle in which the coincidence unit sees the edge, four cycles after
+it is sampled. The coarse stream time is the coarse part of the stream bound,
+unwrapped to 40 bits by following the bound from T0 in signed 32-bit steps. It
+trails the detectors' clock by the link, sorter and merge latency, normally less
+than 64 coarse ticks, and never leads it. A gate word is written ahead of the
+next pair or mark that leaves the unit, so it stands among the words decided
+around its time, and the testbench checks its position no closer than that. Per
+input, gate words keep edge order. Held words of different inputs leave in
+round-robin order, so an input that toggles in every cycle cannot keep the
+others waiting. An edge seen before the stream has a bound is held, one per
+input, and stamped with the first bound. An edge still held when the stream
+closes without a bound is stamped T0. A run in which no link delivers a single
+or a heartbeat has no seed and writes no gate word. A pulse shorter than two
+cycles may be missed, and an edge that comes while the previous edge of that
+input is still held is merged into it (the held word takes the new level).
 
 Counters. PROMPTS and DELAYS count pairs emitted by the coincidence unit,
 whether or not the list writer keeps them. PROMPT_MULTIPLES and
@@ -680,12 +684,17 @@ write in IDLE raises it.
 A burst never crosses a 128-byte boundary. Its length is the smaller of the
 words waiting and the beats left to the next 128-byte boundary (at most 16). A
 burst goes out when it can reach that boundary, or, while draining, once the
-coincidence unit has finished. A burst is held whole while it would make the
-issue pointer reach or pass LIST_TAIL, so equal pointers always mean an empty
-ring and the ring holds at most LIST_SIZE - 8 bytes of unread words. The issue
-pointer advances when the burst's AW is accepted, so several bursts can be in
-flight. LIST_HEAD advances past a burst when its B response returns, in issue
-order, whether or not the response is an error.
+coincidence unit has finished. The coincidence unit has finished once it is idle
+and every gate change sampled up to the edge E of RUN = 0 (see Gate words) has
+left it as a word. The gate word of a change sampled at E has therefore reached
+the list writer before the final burst is formed, and the run's last burst is
+the only one that can be shorter than both 16 beats and the beats left to its
+boundary. A burst is held whole while it would make the issue pointer reach or
+pass LIST_TAIL, so equal pointers always mean an empty ring and the ring holds
+at most LIST_SIZE - 8 bytes of unread words. The issue pointer advances when the
+burst's AW is accepted, so several bursts can be in flight. LIST_HEAD advances
+past a burst when its B response returns, in issue order, whether or not the
+response is an error.
 
 Software reads the words from LIST_TAIL up to LIST_HEAD and then writes
 LIST_TAIL. LIST_TAIL may be written at any time, with a multiple of 8 below
@@ -844,12 +853,14 @@ The list writer uses AWID 0 and bursts of 1 to 16 beats; the histogrammer uses
 AWID 1 and ARID 1 with single beats. AW requests of the two writers are granted
 round-robin per burst. When both request in one cycle, the writer that did not
 have the last grant wins, and the list writer wins the first such tie after
-reset. W data follows AW order. B responses are routed by
-BID. Two writes with one AWID to one address must be committed in issue order.
-Every beat has WSTRB all ones. An error response (SLVERR or DECERR) on B or
-R is counted in BUS_ERRORS, sets the BUS_ERROR status bit and raises the
-BUS_ERROR interrupt source. No burst crosses a 4 KB boundary. The block keeps
-at most 4 list bursts, 8 histogram writes and 8 histogram reads in flight.
+reset. Grants enter a two-entry AW register slice, so while AWREADY is low a
+second AW can be granted behind the held one, and the order at the port can
+reflect requests from before the stall. W data follows AW order. B responses are
+routed by BID. Two writes with one AWID to one address must be committed in
+issue order. Every beat has WSTRB all ones. An error response (SLVERR or DECERR)
+on B or R is counted in BUS_ERRORS, sets the BUS_ERROR status bit and raises the
+BUS_ERROR interrupt source. No burst crosses a 4 KB boundary. The block keeps at
+most 4 list bursts, 8 histogram writes and 8 histogram reads in flight.
 
 Registers
 ---------
@@ -860,7 +871,9 @@ write. A register that holds one value is range-checked on the whole word. A
 LIST_BASE or LIST_SIZE write that would put the ring end beyond 2^32 gets
 PSLVERR. An access to an unmapped address, a write to a read-only register, a
 write of an out-of-range value and a write of an idle-only register while the
-block is running or draining get PSLVERR and have no effect.
+block is running or draining get PSLVERR and have no effect. Apart from the
+table windows (see Windows below), a read returns the register as it stands in
+the setup cycle of the access.
 
 .. list-table::
    :header-rows: 1
@@ -1009,7 +1022,7 @@ block is running or draining get PSLVERR and have no effect.
      - LIST_IRQ_LEVEL
      - RW
      - 0
-     - bytes of unread words at which LIST_LEVEL is raised, 0 disables
+     - bytes of unread words at which LIST_LEVEL is raised, any value, 0 disables
    * - 0x080
      - TIMEOUT_STATUS
      - RO
@@ -1189,11 +1202,20 @@ seed's link is examined. ``run_clock_valid`` falls in the second cycle of IDLE
 and stays low until the cycle after the next seed cycle.
 ``bcp_top`` also synchronizes ``gate_in`` and registers the synchronized
 levels once more, at every edge except those from E + 3 to X + 2, where X is
-the edge at which the drain ends, and drives them to the coincidence unit's
-``gate_in``. The coincidence unit passes them through a two-flop synchronizer
-of its own and records a change seen in the cycle that starts at edge m when
-S + 5 <= m and its run state is not IDLE. Together these give the rule of Gate
-words at the block's pins.
+the edge at which the drain ends. This register is clocked by ``clk`` and
+drives the coincidence unit's ``gate_in``. The coincidence unit passes the
+levels through a two-flop synchronizer of its own and records a change seen in
+the cycle that starts at edge m when S + 5 <= m and its run state is not IDLE.
+Together these give the rule of Gate words at the block's pins.
+
+A change sampled at the pins at edge n is in the register of ``bcp_top`` from
+edge n + 2 and leaves the unit's synchronizer at edge n + 4. A change that the
+unit records counts as pending from that edge, so its registered ``idle`` is low from edge n + 5 until the change has left the unit as
+a gate word, or has been dropped in a run without a seed. In the drain
+``bcp_top`` counts the coincidence unit as finished (``coinc_finished``) only
+from the cycle that starts at edge E + 5, and from then on while ``idle`` is
+high. The list flush and the drain end both use ``coinc_finished``, so neither
+can act on an ``idle`` that does not yet show a change sampled at E.
 
 ``bcp_ingress`` (parameter ``GROUP_ID``) is one group of four links: ``clk``,
 ``rst_n``, ``s_axis_tdata[255:0]``, ``s_axis_tuser[31:0]``,
@@ -1289,7 +1311,7 @@ run, in the cycle after the seed cycle, with the seed's coarse time on
 ``bcp_list``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``list_en``,
 ``list_base[31:0]``, ``list_size[31:0]``, ``list_tail[31:0]``, ``s_valid``,
 ``s_word[63:0]`` (never stalled), ``flush`` (draining and the coincidence unit
-idle), ``list_head[31:0]``, ``lost``, ``idle``, and an AXI write master
+finished), ``list_head[31:0]``, ``lost``, ``idle``, and an AXI write master
 ``m_axi_awvalid``, ``m_axi_awready``, ``m_axi_awaddr[31:0]``,
 ``m_axi_awlen[7:0]``, ``m_axi_wvalid``, ``m_axi_wready``,
 ``m_axi_wdata[63:0]``, ``m_axi_wlast``, ``m_axi_bvalid``, ``m_axi_bready``,
@@ -1328,8 +1350,9 @@ the pulses ``accepted``, ``rejected``, ``resort_drop``, ``prompt_pair``,
 ``prompt_truncated``, ``delayed_truncated``, ``delay_overflow``,
 ``out_of_range``, ``saturated[7:0]`` (a count), ``list_lost``,
 ``bus_error_write``, ``bus_error_read``, the idle inputs ``merge_closed``,
-``coinc_idle``, ``list_idle``, ``hist_idle``, ``axi_idle``, the table ports
-``cal_*`` and ``lut_*`` of ``bcp_calib`` and ``bcp_lor``, and ``irq``.
+``coinc_idle`` (driven by ``coinc_finished``), ``list_idle``, ``hist_idle``,
+``axi_idle``, the table ports ``cal_*`` and ``lut_*`` of ``bcp_calib`` and
+``bcp_lor``, and ``irq``.
 
 ``bcp_calib``: ``clk``, ``rst_n``, ``run_state[1:0]``, ``e_lo[11:0]``,
 ``e_hi[11:0]``, the ``s_*`` stream from the merge, the ``m_*`` stream to the
