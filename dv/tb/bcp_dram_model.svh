@@ -6,6 +6,13 @@ typedef struct {
 } bcp_dram_beat_t;
 
 typedef struct {
+  longint unsigned first_cycle;
+  longint unsigned cycle;
+  logic [31:0]     addr;
+  int unsigned     len;
+} bcp_dram_request_t;
+
+typedef struct {
   string           name;
   longint unsigned base;
   longint unsigned size;
@@ -66,6 +73,9 @@ class bcp_dram_model;
   int unsigned bursts_by_id[16];
   logic [31:0] failed_writes[$];
 
+  // list write requests in issue order, from the cycle each AW was first seen
+  bcp_dram_request_t list_requests[$];
+
   protected bcp_dram_region_t regions[$];
   protected bcp_dram_region_t error_ranges[$];
   protected bcp_dram_region_t write_error_ranges[$];
@@ -80,6 +90,8 @@ class bcp_dram_model;
   protected bit awready;
   protected bit wready;
   protected bit arready;
+  protected bit aw_seen;
+  protected longint unsigned aw_first_cycle;
   protected bit driven_awready;
   protected bit driven_wready;
   protected bit driven_arready;
@@ -177,6 +189,7 @@ class bcp_dram_model;
     awready = 0;
     wready = 0;
     arready = 0;
+    aw_seen = 0;
   endfunction
 
   protected function void accept_aw(longint unsigned cycle);
@@ -194,6 +207,7 @@ class bcp_dram_model;
     write.len = 32'(vif.cb.awlen);
     write.aw_cycle = cycle;
     bytes = 8 * (64'(write.len) + 1);
+    if (write.id == `BCP_ID_LIST) list_requests.push_back('{aw_first_cycle, cycle, write.addr, write.len});
 
     if (vif.cb.awsize != 3'd3 || vif.cb.awburst != 2'd1 || vif.cb.awlen > 15 || write.addr[2:0] != 0)
       bcp_error("dram", $sformatf(
@@ -343,7 +357,14 @@ class bcp_dram_model;
         r_active.r_cycle = cycle;
         r_active = null;
       end
-      if (vif.cb.awvalid && awready) accept_aw(cycle);
+      if (vif.cb.awvalid && !aw_seen) begin
+        aw_seen = 1;
+        aw_first_cycle = cycle;
+      end
+      if (vif.cb.awvalid && awready) begin
+        accept_aw(cycle);
+        aw_seen = 0;
+      end
       if (vif.cb.wvalid && wready) accept_w(cycle);
       if (vif.cb.arvalid && arready) accept_ar(cycle);
 

@@ -208,6 +208,42 @@ class bcp_env;
     return monitor.current_run();
   endfunction
 
+  // Every list burst runs to its 128-byte boundary, except the last one of a
+  // drain, which takes the words left once the coincidence unit has finished.
+  // A request belongs to the run whose RUN = 1 edge came last before it was
+  // first seen. A short burst is allowed only after that run's RUN = 0 edge,
+  // and no burst of the run may follow it.
+  function void check_list_bursts();
+    int run;
+    int short_at;
+    run = -1;
+    short_at = -1;
+    foreach (dram.list_requests[i]) begin
+      bcp_dram_request_t request;
+      int unsigned room;
+      request = dram.list_requests[i];
+      while (run + 1 < monitor.runs.size() && monitor.runs[run+1].start_cycle < request.first_cycle) begin
+        run++;
+        short_at = -1;
+      end
+      if (short_at >= 0)
+        bcp_error("list bursts", $sformatf(
+                  "burst of %0d beats at %h, first seen at cycle %0d, follows the short burst of %0d beats at %h in the drain of run %0d",
+                  request.len + 1, request.addr, request.first_cycle,
+                  dram.list_requests[short_at].len + 1, dram.list_requests[short_at].addr, run));
+      room = (128 - int'(request.addr[6:0])) / 8;
+      if (request.len + 1 >= room) continue;
+      if (run < 0)
+        bcp_error("list bursts", $sformatf("burst of %0d beats at %h, first seen at cycle %0d, before any run",
+                                           request.len + 1, request.addr, request.first_cycle));
+      else if (!monitor.runs[run].stopped || request.first_cycle <= monitor.runs[run].stop_cycle)
+        bcp_error("list bursts", $sformatf(
+                  "burst of %0d beats at %h, %0d short of its 128-byte boundary, first seen at cycle %0d while run %0d was running",
+                  request.len + 1, request.addr, room - request.len - 1, request.first_cycle, run));
+      short_at = i;
+    end
+  endfunction
+
   // end-of-test checks shared by every test
   function void check();
     int unsigned lost;
@@ -218,6 +254,7 @@ class bcp_env;
     end
     if (lost != 0 && !allow_lost_singles)
       bcp_error("env", $sformatf("%0d singles lost in full link buffers", lost));
+    check_list_bursts();
   endfunction
 
   function void finish();
