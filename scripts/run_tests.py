@@ -43,7 +43,7 @@ TEST_CPU_LIMIT = 2700
 TEST_TIMEOUT = 3 * TEST_CPU_LIMIT
 # Without the durations of an earlier run in build/, stress48 would start
 # wherever it falls in the list, and it alone sets the length of a CI run.
-LONG_RUNS = {"top-stress48-1": 1200.0}
+LONG_RUNS = {"top-stress48-1": 1200.0, "top-stress48_open_window-1": 1200.0}
 # a bench build runs Verilator and the compiler on every core, so it goes first
 BUILD_PRIORITY = 1.0e6
 # The mutant rows wait for the baseline builds, and their chain is the longest

@@ -1708,12 +1708,19 @@ class bcp_test_stress48 extends bcp_release_test;
   longint unsigned burst_end[BCP_LANES];
   int              failed_targets;
   bit              correlated_only;
+  int              energy_low = 1566;
+  int              energy_high = 2544;
+
+  // figures of the correlated run
+  real             offered_increments;
+  longint unsigned held_cycles;
+  int unsigned     correlated_lost;
 
   protected bit servicing;
   protected bit service_done;
 
-  function new(bcp_env env);
-    super.new(env, "stress48");
+  function new(bcp_env env, string name = "stress48");
+    super.new(env, name);
     cycle_budget = 6_000_000;
     void'($value$plusargs("STRESS_SINGLES=%d", target_singles));
     correlated_only = $test$plusargs("STRESS_CORRELATED_ONLY");
@@ -1995,9 +2002,9 @@ class bcp_test_stress48 extends bcp_release_test;
            $sformatf("%0d at %0.1f Mcps, target 2000000 at 48 Mcps", sum(generated), aggregate * 1.0e-6));
   endfunction
 
-  // Trues, scatters, multiples and lone singles, a fifth of them below the
-  // energy window, with modules bursting to 4 Mcps
-  task correlated_run();
+  // Trues, scatters, multiples and lone singles, with modules bursting to
+  // 4 Mcps. The window of 1566 to 2544 keeps about four fifths of the singles.
+  virtual task correlated_run();
     int unsigned lost_before;
     int unsigned first_beat;
     longint unsigned hist_first;
@@ -2013,8 +2020,8 @@ class bcp_test_stress48 extends bcp_release_test;
     longint unsigned stalls;
 
     random_calibration_narrow();
-    sb.settings.e_lo = 1566;
-    sb.settings.e_hi = 2544;
+    sb.settings.e_lo = energy_low;
+    sb.settings.e_hi = energy_high;
     hist.enabled = 1;
     hist.separate = 1;
     hist.plane_per_ring_pair();
@@ -2063,6 +2070,9 @@ class bcp_test_stress48 extends bcp_release_test;
     target("(b) coincidence stall cycles", stalls == 0,
            $sformatf("%0d cycles with an event word held by the LOR and histogram path, target 0; largest link buffer fill %0d of %0d",
                      stalls, largest_fill(), env.links[0].depth));
+    offered_increments = offered;
+    held_cycles = stalls;
+    correlated_lost = lost;
   endtask
 
   // lone singles only, with neither list nor histogram, for the delayed
@@ -2195,6 +2205,25 @@ class bcp_test_stress48 extends bcp_release_test;
   endtask
 endclass
 
+// The traffic and checks of stress48 with the reset energy window, so that
+// every single is accepted. The randoms alone then load the histogram path to
+// its capacity, so the coincidence unit is held and the links lose singles.
+class bcp_test_stress48_open_window extends bcp_test_stress48;
+  function new(bcp_env env);
+    super.new(env, "stress48_open_window");
+    energy_low = 0;
+    energy_high = 4095;
+  endfunction
+
+  task correlated_run();
+    super.correlated_run();
+    $display("FIGURE open energy window %0d to %0d, %0.1f %% of %0d singles inside: %0.2f M increments/s offered, coincidence unit held %0d cycles by the LOR and histogram path, %0d singles lost at the link buffers, DROPPED %0d, SORTER_OVERFLOWS %0d",
+             energy_low, energy_high, 100.0 * real'(sum(accepted)) / real'(sum(generated)),
+             sum(generated), offered_increments * 1.0e-6, held_cycles, correlated_lost,
+             sb.counter_value[BCP_CNT_DROPPED], sb.counter_value[BCP_CNT_SORTER_OVERFLOWS]);
+  endtask
+endclass
+
 function automatic bcp_base_test bcp_create_release_test(string name, bcp_env env);
   case (name)
     "calib_table": begin
@@ -2247,6 +2276,10 @@ function automatic bcp_base_test bcp_create_release_test(string name, bcp_env en
     end
     "stress48": begin
       bcp_test_stress48 test = new(env);
+      return test;
+    end
+    "stress48_open_window": begin
+      bcp_test_stress48_open_window test = new(env);
       return test;
     end
     default: return null;
