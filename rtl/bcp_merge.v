@@ -46,6 +46,11 @@ module bcp_merge (
   assign stream_bound_valid[LANES-1:0]     = s_bound_valid;
   assign stream_closed[LANES-1:0]          = s_closed;
 
+  // nodes clear in IDLE
+  wire                run_idle;
+
+  assign run_idle = (run_state == `BCP_STATE_IDLE);
+
   // root
   wire [SINGLE_W-1:0] root_single;
   wire [  TIME_W-1:0] root_bound;
@@ -69,9 +74,8 @@ module bcp_merge (
   assign stream_ready[STREAMS-1] = m_ready;
 
   // The first bound of a run lies within 2^26 of R, either side, and is
-  // extended from R by the borrow or carry of the difference. The root can
-  // still show the last bound of the previous run for a few cycles after the
-  // next run starts, so the reference is dropped whenever the bound is.
+  // extended from R by the borrow or carry of the difference. The reference
+  // is dropped whenever the bound is, and in IDLE.
   assign clock_difference = {1'b0, root_bound} - {1'b0, run_clock[TIME_W-1:0]};
   assign clock_behind = clock_difference[TIME_W-1];
   assign clock_borrow = clock_difference[TIME_W];
@@ -127,6 +131,7 @@ module bcp_merge (
       ) merge_node (
           .clk                (clk),
           .rst_n              (rst_n),
+          .clear              (run_idle),
           .s_left_valid       (stream_valid[LEFT]),
           .s_left_single      (stream_single[LEFT*SINGLE_W+:SINGLE_W]),
           .s_left_ready       (stream_ready[LEFT]),

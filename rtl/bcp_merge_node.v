@@ -7,6 +7,7 @@ module bcp_merge_node #(
 ) (
     input                 clk,
     input                 rst_n,
+    input                 clear,
     input                 s_left_valid,
     input  [SINGLE_W-1:0] s_left_single,
     output                s_left_ready,
@@ -116,8 +117,10 @@ module bcp_merge_node #(
     m_closed_next = s_left_closed & s_right_closed & ~m_valid_next;
   end
 
+  // Clear in IDLE, because the quiet lanes of IDLE take a cycle per level to
+  // reach the root and the next run can start before they do.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       m_valid_reg       <= 1'b0;
       m_bound_valid_reg <= 1'b0;
       m_closed_reg      <= 1'b0;

@@ -10,7 +10,8 @@ module bcp_merge4_formal #(
     input [  4*TIME_W-1:0] lane_bound,
     input [           3:0] lane_bound_valid,
     input [           3:0] lane_closed,
-    input                  m_ready
+    input                  m_ready,
+    input                  run_change
 );
 
   // a single is {time, lane, sequence number}
@@ -31,6 +32,29 @@ module bcp_merge4_formal #(
   // reset in the first cycle only
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
+
+  // Runs follow one another as in the run register. A run starts after
+  // reset, ends once the root has closed, and the next run may start after
+  // one or more IDLE cycles.
+  reg idle_reg;
+  reg idle_last_reg;
+  reg restarted_reg;
+  wire root_closed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg      <= 1'b0;
+      idle_last_reg <= 1'b0;
+      restarted_reg <= 1'b0;
+    end else begin
+      if (run_change && (idle_reg || root_closed)) idle_reg <= ~idle_reg;
+      if (run_change && idle_reg) restarted_reg <= 1'b1;
+      idle_last_reg <= idle_reg;
+    end
+  end
+
+  wire quiet = !rst_n || idle_reg;
+  wire idle_first = idle_reg && !idle_last_reg;
 
   function earlier;
     input [TIME_W-1:0] first;
@@ -86,6 +110,7 @@ module bcp_merge4_formal #(
   assign stream_bound_valid[LANES-1:0] = lane_bound_valid;
   assign stream_closed[LANES-1:0] = lane_closed;
   assign stream_ready[ROOT] = m_ready;
+  assign root_closed = stream_closed[ROOT];
 
   // stream fields
   wire [STREAMS*TIME_W-1:0] stream_time;
@@ -125,6 +150,7 @@ module bcp_merge4_formal #(
       ) merge_node (
           .clk                (clk),
           .rst_n              (rst_n),
+          .clear              (idle_reg),
           .s_left_valid       (stream_valid[LEFT]),
           .s_left_single      (stream_single[LEFT*SINGLE_W+:SINGLE_W]),
           .s_left_ready       (stream_ready[LEFT]),
@@ -162,7 +188,7 @@ module bcp_merge4_formal #(
   reg [SINGLE_W-1:0] root_single_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) output_seen_reg <= 1'b0;
+    if (quiet) output_seen_reg <= 1'b0;
     else if (output_fire) output_seen_reg <= 1'b1;
     if (output_fire) begin
       output_time_reg <= output_time;
@@ -205,6 +231,10 @@ module bcp_merge4_formal #(
           stall_reg[lane]                            <= 1'b0;
           closed_reg[lane]                           <= 1'b0;
           present_reg[lane]                          <= 1'b0;
+        end else if (idle_reg) begin
+          stall_reg[lane]   <= 1'b0;
+          closed_reg[lane]  <= 1'b0;
+          present_reg[lane] <= 1'b0;
         end else begin
           if (lane_valid[lane] && stream_ready[lane])
             in_count_reg[lane*SEQUENCE_W+:SEQUENCE_W] <= in_count + 1'b1;
@@ -218,9 +248,9 @@ module bcp_merge4_formal #(
         effective_reg[lane*TIME_W+:TIME_W]          <= effective;
       end
 
-      // well-formed lane
+      // well-formed lane, quiet in IDLE
       always @* begin
-        if (!rst_n) begin
+        if (quiet) begin
           assume (!lane_valid[lane] && !lane_bound_valid[lane] && !lane_closed[lane]);
         end else begin
           assume (!lane_closed[lane] || !lane_valid[lane]);
@@ -324,7 +354,7 @@ module bcp_merge4_formal #(
       wire head_before_left = strictly_before(head_time, left_effective);
 
       always @(posedge clk) begin
-        if (!rst_n) bound_seen_reg[node] <= 1'b0;
+        if (quiet) bound_seen_reg[node] <= 1'b0;
         else if (bound_valid) bound_seen_reg[node] <= 1'b1;
         if (bound_valid) bound_reg[node*TIME_W+:TIME_W] <= bound;
       end
@@ -355,9 +385,20 @@ module bcp_merge4_formal #(
         end
       end
 
-      // inductive strengthening
+      // A node holds nothing in IDLE, and from the cycle after the first
+      // IDLE cycle it shows no bound and is not closed. That covers the first
+      // cycle of the next run too.
       always @* begin
         if (rst_n) begin
+          assert (!idle_reg || !valid);
+          assert (!idle_last_reg || (!valid && !bound_valid && !stream_closed[OUTPUT]));
+        end
+      end
+
+      // Inductive strengthening. In the first IDLE cycle a node still shows
+      // what it had when the run ended, against sides that have gone quiet.
+      always @* begin
+        if (rst_n && !idle_first) begin
           assert (!valid || in_window(head_time));
           assert (!valid || (head_lane >= FIRST_LANE && head_lane <= LAST_LANE));
           assert (!bound_valid || in_window(bound));
@@ -400,6 +441,7 @@ module bcp_merge4_formal #(
       cover (fire_count_reg >= 4'd6);
       cover (wrapped_reg && tie_reg);
       cover (stream_closed[ROOT] && fire_count_reg >= 4'd3);
+      cover (restarted_reg && output_fire && output_seen_reg);
     end
   end
 
