@@ -39,6 +39,7 @@ package bcp_tb_pkg;
   `include "../tests/bcp_group_tests.svh"
   `include "../tests/bcp_edge_tests.svh"
   `include "../tests/bcp_flush_tests.svh"
+  `include "../tests/bcp_restart_tests.svh"
   `include "bcp_tests.svh"
 
 endpackage

@@ -91,6 +91,7 @@ function automatic bcp_base_test bcp_create_test(string name, bcp_env env);
       if (test == null) test = bcp_create_group_test(name, env);
       if (test == null) test = bcp_create_edge_test(name, env);
       if (test == null) test = bcp_create_flush_test(name, env);
+      if (test == null) test = bcp_create_restart_test(name, env);
       return test;
     end
   endcase
