@@ -280,18 +280,14 @@ if { $design eq "bcp_top" } {
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.006 [all_outputs]
 
-# The block's gate_in pins are asynchronous and enter a two-flop synchronizer.
-# Inside the block gate_in of the coincidence unit comes from a register of
-# the top and is timed as any register input. syn/netlist_report.tcl reads
-# asynchronous_inputs to accept the flops behind these ports untimed.
-#
-# Before placement rst_n reaches every flop of the block unbuffered, so the
-# full-block netlist times data pins only. Each unit layout buffers and
-# times it.
+# The block's gate_in pins are asynchronous and enter a two-flop synchronizer,
+# and they are the only false paths. syn/netlist_report.tcl reads
+# asynchronous_inputs to accept the flops behind these pins untimed. Inside
+# the block gate_in of the coincidence unit comes from a register of the top
+# and is timed as any register input. rst_n is a synchronous reset and is
+# timed in every design.
 set asynchronous_inputs {}
 if { $design eq "bcp_top" } {
-  lappend asynchronous_inputs {*}[get_ports gate_in] [get_ports rst_n]
-}
-if { [llength $asynchronous_inputs] > 0 } {
+  set asynchronous_inputs [port_bits gate_in]
   set_false_path -from $asynchronous_inputs
 }

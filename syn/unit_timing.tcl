@@ -10,9 +10,8 @@ read_verilog $::env(REPORT_NETLIST)
 link_design $unit
 
 # A layout unit is timed with the port budgets of the block's SDC, and any
-# other module gets the chip's own 30 % share on every port. The reset is
-# still unbuffered here, so it is left untimed as in make synth, and so are
-# the block's gate_in pins, which enter their synchronizer.
+# other module gets the chip's own 30 % share on every port. The block's
+# gate_in pins enter their synchronizer and are left untimed as in make synth.
 create_clock -name clk -period $clk_period [get_ports clk]
 if { $unit in {bcp_ingress bcp_merge bcp_calib bcp_coinc bcp_lor bcp_hist bcp_list_axi bcp_regs} } {
   set ::env(DESIGN_NAME) $unit
@@ -26,15 +25,12 @@ if { $unit in {bcp_ingress bcp_merge bcp_calib bcp_coinc bcp_lor bcp_hist bcp_li
   set_load 0.006 [all_outputs]
   set budgets "30 % of the period on every port"
 }
-set asynchronous_names {rst_n}
 if { $unit eq "bcp_top" } {
-  lappend asynchronous_names gate_in*
-}
-foreach name $asynchronous_names {
-  set ports [get_ports -quiet $name]
-  if { [llength $ports] > 0 } {
-    set_false_path -from $ports
+  set gate_pins [get_ports -quiet gate_in*]
+  if { [llength $gate_pins] == 0 } {
+    error "unit_timing.tcl: bcp_top has no gate_in pins"
   }
+  set_false_path -from $gate_pins
 }
 
 # Flops keep no name of their own after flattening, so a flop is named by
