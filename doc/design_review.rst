@@ -8,7 +8,8 @@ the area and timing closure added DR-21 to DR-26, and the third area round,
 which moved the ingress to groups of four links, added DR-28 to DR-32. DR-27 and
 DR-33 are faults found in the RTL after the closure. The word stage's pick a
 cycle ahead of its check, made for timing, was reviewed in the same way and
-added DR-34 to DR-37.
+added DR-34 to DR-37. DR-38 to DR-41 are faults found later in the RTL and the
+constraints, where a flag or an exception stood for more than it covered.
 Each row gives the failing case, its severity, the fix taken into the
 specification and the test or run that covers it. Tests named without a bench
 are top-level tests of ``dv/tests/tests.list``.
@@ -341,3 +342,65 @@ are top-level tests of ``dv/tests/tests.list``.
      - The rule names the lowest enabled link offering a single or a
        heartbeat, as the RTL does.
      - none
+   * - DR-38
+     - A ``gate_in`` change sampled at the edge of RUN = 0 (E) is seen by the
+       coincidence unit in the cycle that starts at E + 4, and the unit's
+       registered idle falls only at E + 5. The list flush and the drain end
+       took that idle from E + 4. With the unit already finished, as after
+       every lane has timed out, the list writer issued its waiting words in
+       a short burst at E + 3 and the gate word in a one-beat burst of its
+       own at E + 11.
+     - medium
+     - The list flush and the drain end take the coincidence unit's idle
+       only from the cycle that starts at E + 5, the first in which it shows
+       an edge seen at E + 4.
+     - ``gate_flush_final_burst``, ``gate_flush_sweep``
+   * - DR-39
+     - The constraints false-pathed every port named ``gate_in``. In a run
+       of the coincidence unit alone that included the unit's own
+       ``gate_in``, which a flop of ``bcp_top`` drives, so the path into the
+       unit's synchronizer had no setup or hold check, and the four-cycle
+       latency that the gate rule and the drain hold count on was not
+       guaranteed.
+     - low
+     - The coincidence unit's ``gate_in`` is a register input of that unit.
+       Only the block's ``gate_in`` pins are false-pathed, in
+       ``syn/constraint.sdc`` and ``syn/unit_timing.tcl``.
+     - ``make synth-unit UNIT=bcp_coinc``, ``make pnr UNIT=coinc``
+   * - DR-40
+     - The merge nodes are not cleared in IDLE, so the root still reports
+       closed up to the cycle that starts at X + 3, X being the edge at which
+       a drain ends. With RUN = 1 written in the first cycle of IDLE
+       (S = X + 1), the calibration unit takes that flag as the new run's in
+       cycles X + 1 to X + 3 and passes it on as ``m_closed`` at X + 6 to
+       X + 8. The coincidence unit then shows its stream closed from X + 10
+       to X + 12 and idle from X + 11 to X + 13. With the links silent until
+       after X + 12, a ``gate_in`` change sampled at S + 1 to S + 6 is held
+       untimed and dropped as in a run without a seed, and the run, seeded
+       later, has no word for it. With MODULE_EN = 1, link 0 offering its
+       seed single at S and RUN = 0 taking effect at X + 4, the single is in
+       the calibration pipeline while the merge is closed and the
+       coincidence unit shows idle, so the drain ends at X + 14 with DONE
+       set, the single is cleared in IDLE, and SINGLES_IN = 1 while the sum
+       of ACCEPTED, REJECTED and DROPPED is 0.
+     - medium
+     - Every merge node clears its valid, bound valid and closed flags while
+       the merge's run state copy is IDLE, so from the first cycle of a run
+       the root shows no head, no bound and not closed until the lanes
+       speak. The merge4 proof drives the clear as the run state would.
+     - ``run_restart_after_done``, ``make formal`` (merge4)
+   * - DR-41
+     - For the whole block the constraints false-path ``rst_n``, which the
+       specification makes synchronous, because its net is unbuffered before
+       placement and each unit layout times it. No layout holds the top's
+       own logic, so the paths from ``rst_n`` into the top's flops (the gate
+       synchronizer, ``gate_held_reg``, ``gate_drain_reg``,
+       ``seed_valid_reg``, ``run_clock_valid_reg``) and through the AND gates
+       that hold every handshake output low in reset are timed in no run. A
+       late reset at ``s_axis_tready`` or ``s_apb_pready`` passes
+       ``make synth``.
+     - low
+     - ``rst_n`` is timed in every design, and the block's ``gate_in`` pins
+       are the only false paths. The flat netlist meets the reset paths
+       before placement, the closest being ``rst_n`` to ``s_apb_pslverr``.
+     - ``make synth``

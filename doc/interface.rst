@@ -460,7 +460,9 @@ output bound is the earlier of the single held in its output register and the
 effective bounds of its sides that are not closed. A side that is not closed
 and has no bound leaves the node without a bound. A node is closed when both
 sides are closed and its output register is empty. The merge waits until every
-open lane has a bound.
+open lane has a bound. In IDLE every node is emptied and shows no bound and not
+closed, so a run that starts in the first cycle of IDLE sees nothing of the
+previous drain.
 
 The merged stream never decreases in time. It delivers up to one single a
 cycle.
