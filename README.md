@@ -315,7 +315,7 @@ unit instances, never inside a unit.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Singles lost at 48.9 Mcps, 2.0 M singles, bursts to 4 Mcps a module, energy window 1566 to 2544 (79.7 % of the singles inside), 9.43 M increments/s | none lost at the link buffers, DROPPED 0, SORTER_OVERFLOWS 1 (the target counts it as a miss); largest link buffer fill 16 of 16 | 0 | `make ci` (`stress48`, seed 1, a listed known issue) |
-| The same on seeds 101 to 104, on earlier RTL with the same datapath | 0, 0, 0 and 1 lost at the link buffers, DROPPED 0 on every seed, SORTER_OVERFLOWS 1, 3, 1 and 0; the LOR and histogram path held an event word for 3,971, 4,693, 1,464 and 3,937 cycles | 0 | `make test TEST=stress48 SEED=n`, once each, not repeated on this RTL |
+| The same on seeds 101 to 104, on the RTL before the list flush and merge clear changes | 0, 0, 0 and 1 lost at the link buffers, DROPPED 0 on every seed, SORTER_OVERFLOWS 1, 3, 1 and 0; the LOR and histogram path held an event word for 3,971, 4,693, 1,464 and 3,937 cycles | 0 | `make test TEST=stress48 SEED=n`, once each, not repeated on this RTL |
 | Singles lost at 48.9 Mcps, 2.0 M singles, bursts to 4 Mcps a module, every single inside the energy window (E_LO 0, E_HI 4095) | 293,057 of 2,003,395 lost at the link buffers (14.6 %), DROPPED 0, SORTER_OVERFLOWS 0; the LOR and histogram path held an event word for 1,722,771 cycles, about two thirds of the run, at 11.35 M increments/s taken | 0 | `make ci` (`stress48_open_window`, seed 1, a listed known issue) |
 | Singles lost with four modules bursting to 4 Mcps over 48 Mcps, energy window 1566 to 2544 | 477 of 21,189 lost at the link buffers, DROPPED 0 | 0 | `make ci` (`hist_hold_bursts`, seed 1, a listed known issue) |
 | Histogram increments sustained at the target rate, Poisson, 40-cycle reads, 30 % backpressure | 8.06 M/s of 8.06 M/s offered | 8 M/s | `make ci` (`hist_stall_8m`, seed 1) |
