@@ -195,8 +195,9 @@ corner. Its standard cells are 434,610 um2 routed against 614,900 um2 in
 inserted 449 buffers after the clock tree and 67 after global route. Its
 `gate_in` paths, from the register of `bcp_top` into the unit's first
 synchronizer flop, have +10.33 ns of setup slack at the slow corner and
-+0.62 ns of hold slack at the fast corner (OpenSTA on the routed design with
-its parasitics). Detailed route took 74 minutes and went from 41,449
++0.62 ns of hold slack at the fast corner, read by hand with OpenSTA from the
+routed design of `make pnr UNIT=coinc` and its parasitics (no make target
+prints these paths alone). Detailed route took 74 minutes and went from 41,449
 violations after the first iteration to 0.
 
 `make pnr UNIT=merge PNR_CORES=3` passed in 37 minutes beside the coinc layout,
