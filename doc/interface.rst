@@ -418,7 +418,7 @@ being counted.
 
 A closed lane takes no more words into its sorter. Its bound then follows its
 earliest entry, so the entries leave in order, and it reports closed to the
-merge once its sorter is empty. Lanes close at the start of the drain (the edge
+merge once its sorter is empty, from the cycle after it closed. Lanes close at the start of the drain (the edge
 at which RUN = 0 takes effect), at a timeout, or at the start of a run when
 disabled. The timer of a closed lane stops, so no lane times out in the drain. A
 word whose outcome was registered in the last cycle of RUNNING is taken in the

@@ -67,9 +67,11 @@ module bcp_ingress_link #(
 
   // head
   reg     [        DEPTH-1:0] head_select;
-  reg     [      ENTRY_W-1:0] head_entry;
-  wire    [        KEY_W-1:0] head_key;
-  wire    [       DATA_W-1:0] head_data;
+  reg     [        DEPTH-1:0] head_select_next;
+  reg     [       DATA_W-1:0] head_data;
+  reg     [        KEY_W-1:0] head_key_next;
+  reg     [        KEY_W-1:0] head_key_reg;
+  wire                        head_inserted;
   wire                        pop_taken;
   wire    [        DEPTH-1:0] popped;
   wire    [        DEPTH-1:0] stays_ahead;
@@ -99,36 +101,35 @@ module bcp_ingress_link #(
   reg                         tick_next;
   reg                         timeout_hit;
   reg                         timeout_reg;
+  reg                         closed_reg;
   integer                     i;
   integer                     j;
   integer                     k;
   integer                     m;
   integer                     n;
+  integer                     h;
 
-  // Head slot and rank-0 read. A row is written in the cycle of its commit,
-  // while it is not yet valid, so every valid row has settled.
+  // Head slot and rank-0 read of the data. A row is written in the cycle of
+  // its commit, while it is not yet valid, so every valid row has settled.
   always @* begin
-    head_entry = {ENTRY_W{1'b0}};
+    head_data = {DATA_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       head_select[i] = valid_reg[i] & (rank_reg[i] == {SLOT_W{1'b0}});
-      if (head_select[i]) head_entry = head_entry | rows[i*ENTRY_W+:ENTRY_W];
+      if (head_select[i]) head_data = head_data | rows[i*ENTRY_W+:DATA_W];
     end
   end
-
-  assign head_key = head_entry[ENTRY_W-1:DATA_W];
-  assign head_data = head_entry[DATA_W-1:0];
 
   // Every stored time lies within 131,071 LSB of B, so the 18-bit difference
   // to B is exact as a signed number. The upper bits of the entry are those
   // of B moved by the borrow or carry.
-  assign head_difference = {1'b0, head_key} - {1'b0, bound_reg[KEY_W-1:0]};
+  assign head_difference = {1'b0, head_key_reg} - {1'b0, bound_reg[KEY_W-1:0]};
   assign head_offset = head_difference[KEY_W-1:0];
   assign head_below = head_difference[KEY_W];
   assign head_due = ~empty & (~|head_offset | head_offset[KEY_W-1]);
   assign head_ahead = ~empty & ~head_due;
   assign head_upper = bound_reg[TIME_W-1:KEY_W] +
       {{(UPPER_W - 1) {head_offset[KEY_W-1] & ~head_below}}, head_offset[KEY_W-1] ^ head_below};
-  assign head_time = {head_upper, head_key};
+  assign head_time = {head_upper, head_key_reg};
 
   assign pop_taken = m_valid & m_ready;
   assign popped = pop_taken ? head_select : {DEPTH{1'b0}};
@@ -183,6 +184,27 @@ module bcp_ingress_link #(
   always @* begin
     valid_next = (valid_reg & ~popped) | insert_select;
     if (run_idle) valid_next = {DEPTH{1'b0}};
+  end
+
+  // The earliest key is read for the next cycle and registered, so that the
+  // head time and the merge output start from a flop and not from a row latch
+  // that may still be open. The row written in this cycle is still settling,
+  // so a new entry that becomes the head gives its key from the write entry.
+  always @* begin
+    head_key_next = {KEY_W{1'b0}};
+    for (h = 0; h < DEPTH; h = h + 1) begin
+      head_select_next[h] = valid_next[h] & (rank_next[h] == {SLOT_W{1'b0}});
+      if (head_select_next[h] && !insert_select[h]) begin
+        head_key_next = head_key_next | rows[h*ENTRY_W+DATA_W+:KEY_W];
+      end
+    end
+    if (head_inserted) head_key_next = write_entry[ENTRY_W-1:DATA_W];
+  end
+
+  assign head_inserted = |(head_select_next & insert_select);
+
+  always @(posedge clk) begin
+    head_key_reg <= head_key_next;
   end
 
   always @(posedge clk) begin
@@ -260,12 +282,14 @@ module bcp_ingress_link #(
       timed_out_reg   <= 1'b0;
       timeout_reg     <= 1'b0;
       tick_reg        <= 1'b0;
+      closed_reg      <= 1'b0;
     end else begin
       bound_valid_reg <= bound_valid_next;
       timer_reg       <= timer_next;
       timed_out_reg   <= timed_out_next;
       timeout_reg     <= timeout_hit;
       tick_reg        <= tick_next;
+      closed_reg      <= lane_closed;
     end
   end
 
@@ -290,11 +314,13 @@ module bcp_ingress_link #(
 
   // The merge sees the earliest entry once it is due and B otherwise. The
   // bound is meaningless beside a head, because the node compares the head.
+  // A lane reports closed from the cycle after it closes, from a flop, so
+  // that the run state reaches these outputs through one gate only.
   assign m_valid       = head_due & ~run_idle;
   assign m_single      = {head_time[MERGE_TIME_W-1:0], MODULE_NUMBER, head_data};
   assign m_bound       = bound_reg[MERGE_TIME_W-1:0];
   assign m_bound_valid = bound_valid_reg & ~run_idle;
-  assign m_closed      = lane_closed & empty;
+  assign m_closed      = closed_reg & empty & ~run_idle;
   assign timeout       = timeout_reg;
 
 endmodule

@@ -43,8 +43,9 @@ set gated_output_max [expr {0.35 * $clk_period}]
 #               histogrammer's R ready)
 #   root        the merge output, whose 32-bit time is rebuilt from the run
 #               clock after the root register
-#   lane_head   a lane's rank-0 entry, selected through the sorter's AND-OR
-#               tree, into its merge leaf
+#   lane_head   a lane's earliest entry into its merge leaf, the time rebuilt
+#               from the registered key and B, the data selected from the
+#               latch rows through the sorter's AND-OR tree
 #   leaf_ready  the merge's ready to a lane, which its leaf decides from both
 #               lane heads in the same cycle, so it leaves late and the lane
 #               has the last fifth of the period for its rank update
