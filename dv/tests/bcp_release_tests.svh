@@ -978,6 +978,7 @@ class bcp_test_irq_sources extends bcp_release_test;
     longint unsigned clear_edge;
     int hits[int];
     int offset;
+    int aim;
     logic [31:0] value;
     bit slverr;
 
@@ -1004,10 +1005,16 @@ class bcp_test_irq_sources extends bcp_release_test;
     bcp_info(name, $sformatf("LINK is set %0d cycles after the error word is taken", link_latency));
     env.write_expect(BCP_REG_IRQ_EN, 0);
 
-    for (int trial = 0; trial < 12; trial++) begin
+    // Traffic on the other links moves a word's transfer by a cycle or two,
+    // so after twelve trials the aim follows the last miss until the set has
+    // met the clear in its own cycle and one cycle before.
+    aim = 0;
+    for (int trial = 0; trial < 36; trial++) begin
       int wanted;
       longint unsigned start;
-      wanted = trial % 3 - 1;
+      if (trial >= 12 && hits.exists(0) && hits.exists(-1)) break;
+      if (trial < 12) wanted = trial % 3 - 1;
+      else wanted = hits.exists(0) ? -1 : 0;
       env.write_expect(BCP_REG_IRQ_STATUS, 32'(bit_of(LINK)));
       expect_status('0, "LINK before the race", bit_of(LINK));
       @(env.sys.cb);
@@ -1017,7 +1024,7 @@ class bcp_test_irq_sources extends bcp_release_test;
 
       // the clear issued at edge e completes at e + 3
       env.wait_cycle(64'(longint'(planned) + longint'(taken_after) + longint'(link_latency) -
-                         longint'(wanted) - 3));
+                         longint'(wanted + aim) - 3));
       env.write_expect(BCP_REG_IRQ_STATUS, 32'(bit_of(LINK)));
       clear_edge = env.apb.last_cycle;
       env.wait_cycles(8);
@@ -1027,6 +1034,7 @@ class bcp_test_irq_sources extends bcp_release_test;
         continue;
       end
       offset = int'(transfer + link_latency) - int'(clear_edge);
+      if (trial >= 11) aim += wanted - offset;
       env.read_reg(BCP_REG_IRQ_STATUS, value, slverr);
       if (offset >= -2 && offset <= 2) hits[offset]++;
       if (offset >= 0 && !value[LINK])
