@@ -98,7 +98,7 @@ def main(argv):
             row, passed = unit_row(pnr_dir, unit)
         except ReportError as error:
             print(f"pnr report: {unit}: {error}", file=sys.stderr)
-            return 1
+            row, passed = f"| {unit} | | | | | | | no report | |", False
         rows.append(row)
         if not passed:
             failed.append(unit)

@@ -69,7 +69,7 @@ the OpenROAD flow scripts for `make synth`.
 | `make gl-test` | `prompts_rand` on seed 11 on the flat netlist of `make synth` in the Verilator testbench |
 | `make gl-reset-x` | the netlist of `make synth` in Icarus Verilog from X, with a check that every control output is known after reset, and the same check on the RTL |
 | `make pnr UNIT=calib` | the OpenROAD flow for IHP SG13G2 on one layout unit (`ingress` for one group of four links, `merge`, `calib`, `coinc`, `lor`, `hist`, `list`, `regs`) to detailed route and the final report at both corners, then its row of the layout table |
-| `make pnr` | every layout unit in turn, then the layout table of all eight |
+| `make pnr` | every layout unit, `PNR_JOBS` (4) at a time with `PNR_CORES` (3) threads each and the longest first, each logged to `build/pnr/<unit>.log`, then the layout table of all eight; it goes on past a failing unit and fails if any unit fails or has no report |
 | `make pnr-report` | the layout table from the flow's reports, failing on a missing report or a line it cannot parse |
 
 CI runs `bash .ci/run`, which installs the packages that the checks use and
