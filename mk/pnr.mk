@@ -3,7 +3,9 @@ PNR_UNITS := ingress merge calib coinc lor hist list regs
 
 # Plain make pnr lays out every unit, PNR_JOBS at a time with PNR_CORES
 # threads each, the longest first, and carries on past a unit that fails so
-# that the table shows all eight. The table decides the result.
+# that the table shows all eight. The table decides the result. The flow's
+# own makefile does not run its steps in parallel safely, so each unit's make
+# runs with -j1 and leaves the job server to this level.
 PNR_JOBS ?= 4
 PNR_CORES ?= 3
 PNR_ORDER := coinc hist calib ingress merge lor regs list
@@ -23,7 +25,7 @@ pnr: pdk-check flow-check
 
 $(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%:
 	@echo "pnr $*: started $$(date +%H:%M), log in $(PNR_DIR)/$*.log"
-	@if $(MAKE) --no-print-directory pnr UNIT=$* > $(PNR_DIR)/$*.log 2>&1; \
+	@if $(MAKE) -j1 --no-print-directory pnr UNIT=$* > $(PNR_DIR)/$*.log 2>&1; \
 	  then echo "pnr $*: passed $$(date +%H:%M)"; \
 	  else echo "pnr $*: failed $$(date +%H:%M), see $(PNR_DIR)/$*.log"; fi
 else
