@@ -10,6 +10,7 @@ DR-33 are faults found in the RTL after the closure. The word stage's pick a
 cycle ahead of its check, made for timing, was reviewed in the same way and
 added DR-34 to DR-37. DR-38 to DR-41 are faults found later in the RTL and the
 constraints, where a flag or an exception stood for more than it covered.
+DR-42 and DR-43 are paths of the ingress lane that its routed layout failed.
 Each row gives the failing case, its severity, the fix taken into the
 specification and the test or run that covers it. Tests named without a bench
 are top-level tests of ``dv/tests/tests.list``.
@@ -404,3 +405,28 @@ are top-level tests of ``dv/tests/tests.list``.
        are the only false paths. The flat netlist meets the reset paths
        before placement, the closest being ``rst_n`` to ``s_apb_pslverr``.
      - ``make synth``
+   * - DR-42
+     - A lane's merge output was rebuilt from the rank-0 read of its latch
+       rows. A row is open while the group's write data settles, so timing
+       runs from ``bound_base_reg`` through the open latch, the rank-0 read,
+       the 18-bit compare with B and the rebuild of the upper time bits to
+       ``m_single`` and ``m_valid``, which the lane_head budget cannot hold
+       once the clock tree is built. That row is not yet valid, so the path
+       carries no data that the merge takes, but no constraint may say so.
+     - high
+     - The lane reads the earliest key for the next cycle into a register,
+       with a new head's key taken from the write entry while its row
+       settles, and the time, the due compare and ``m_single`` start from
+       it. The data fields are still read from the rows, within the budget.
+     - ``make pnr UNIT=ingress``, every top test
+   * - DR-43
+     - A lane's ``m_closed`` was decoded from its run state input, its
+       MODULE_EN bit and the timeout flag in the same cycle. Hold repair
+       pads the run state input for the lane's flops, and the padding lies
+       on the path to ``m_closed`` as well, which then failed its budget.
+     - medium
+     - The closed state is registered and ANDed with empty and the run
+       state, so a lane reports closed a cycle after it closes, never in
+       IDLE and never while it holds an entry.
+     - ``make pnr UNIT=ingress``, the ingress checker's ``closed_empty``
+       and ``idle_quiet``
