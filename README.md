@@ -7,7 +7,7 @@ singles, pairs them in a prompt and a delayed window, and writes list-mode words
 and ToF sinogram increments to DRAM over one AXI4 master. It is Verilog-2005 for
 IHP SG13G2 at 64 MHz, with a class-based SystemVerilog testbench in Verilator.
 Every feature of the requirements is built and tested. The targets that the
-block misses, and the layout units that have not passed `make pnr`, are listed
+block misses are listed
 under Known issues.
 
 ```
@@ -141,84 +141,47 @@ size keep their tree.
 A unit passes when every net is routed, the router reports no DRC violation and
 no setup or hold slack of either corner is negative. The table of
 `make pnr-report` shows the setup slack of the slow corner and the hold slack
-of the fast corner. Run times are wall times on this machine, with CI runs,
-`make synth` and simulations of other work beside the layout (load averages of
-5 to 60 runnable jobs on 8 cores).
+of the fast corner.
+
+Plain `make synth` and then plain `make pnr` were run from a clean clone of
+this release's RTL, constraints and flow settings on 8 cores. `make synth`
+took 10 minutes and `make pnr` 247 minutes, four units at a time with three
+threads each, and every unit passed. The run times below are wall times of
+that run, with the CI run and a gate-level build beside it for part of it.
+Setup slacks of 0.000 are latches that borrow (a write-data register into a
+latch row).
 
 | Unit | Cells | Cell area (um2) | Setup slack, slow (ns) | Hold slack, fast (ns) | Router DRC violations | Unrouted nets | Result | Run time (min) |
 |---|---:|---:|---:|---:|---:|---:|---|---:|
-| hist | 13,102 | 190,155 | 0.000 | 0.192 | 0 | 0 | pass | 118 |
-| lor | 13,799 | 215,638 | 0.000 | 0.172 | 0 | 0 | pass | 42 |
-| regs | 9,654 | 126,761 | 0.607 | 0.191 | 0 | 0 | pass | 20 |
-| list | 10,342 | 143,735 | 0.412 | 0.207 | 0 | 0 | pass | 17 |
-| coinc | 36,530 | 434,610 | 0.000 | 0.061 | 0 | 0 | pass | 86 |
-| merge | 23,585 | 274,853 | 0.171 | 0.189 | 0 | 0 | pass | 37 |
+| ingress | 11,653 | 155,861 | 0.000 | 0.193 | 0 | 0 | pass | 103 |
+| merge | 23,585 | 274,853 | 0.171 | 0.189 | 0 | 0 | pass | 91 |
+| calib | 9,653 | 123,731 | 0.000 | 0.188 | 0 | 0 | pass | 52 |
+| coinc | 36,530 | 434,610 | 0.000 | 0.061 | 0 | 0 | pass | 247 |
+| lor | 13,799 | 215,638 | 0.000 | 0.172 | 0 | 0 | pass | 70 |
+| hist | 13,102 | 190,155 | 0.000 | 0.192 | 0 | 0 | pass | 87 |
+| list | 10,342 | 143,735 | 0.412 | 0.207 | 0 | 0 | pass | 26 |
+| regs | 9,654 | 126,761 | 0.607 | 0.191 | 0 | 0 | pass | 39 |
 
-`make pnr UNIT=hist PNR_CORES=5` passed. Its setup slack of 0.000 is a
-write-data register into a latch row of the increment FIFO, which borrows; the
-hold slack is an AR address register of its own, at the fast corner. Its
-detailed route went from 14,039 violations after the first iteration to 6,774,
-5,950, 446 and 0 after the fifth, mostly Metal2 spacing and shorts. Global
-route took 20 minutes and detailed route 94 (30 of them pin access).
+The ingress group's lane registers the key of its earliest entry. Before,
+the merge output was rebuilt from the latch rows, and a row that is open while
+the group's write data settles put `bound_base_reg`, the open latch, the
+rank-0 read, the compare with B and the rebuild on one path, which failed
+setup by 0.55 ns after routing. Its `m_closed` now leaves a flop, because hold
+padding of the run state input lay on its path. The merge's setup slack is a
+lane input (`s_bound`) to a leaf's `s_ready`, and its hold slack a node
+register into its parent. The register block's setup slack is
+`list_irq_level` to its output port, and the list unit's is `s_valid` to
+`list_idle`. The coincidence unit's hold slack is a write pointer of the
+delay buffer into a macro. Every other unit's hold slack is a register of
+its own at the fast corner.
 
-`make pnr UNIT=lor PNR_CORES=5` passed. Its setup slack of 0.000 is a
-write-data register into a plane-table latch row, which borrows, and its hold
-slack a register pair of the ToF pipeline (`negative5_reg` to
-`negative6_reg`). The run time counts from clock tree synthesis, because
-synthesis and placement had run before the clock tree settings changed (about
-12 minutes). Global route took 5 minutes and detailed route 34, under a light
-load; the router went from 18,254 violations after the first iteration to 0
-after the seventh, and to 0 again after antenna repair.
-
-`make pnr UNIT=regs PNR_CORES=7` passed in 20 minutes under a light load,
-synthesis included. Its setup slack is the LIST_LEVEL threshold register
-(`list_irq_level`) to its output port, and its hold slack a calibration window
-data register of its own. Its routed area is 126,761 um2 against 107,473 um2
-in `make synth`. Placement and its repair ended at 116,722 um2, and hold
-repair then added 302 buffers and about 10,000 um2.
-
-`make pnr UNIT=list PNR_CORES=8` (the list writer with the AXI arbiter and its
-two FIFO macros) passed in 17 minutes under a light load. Its setup slack is
-the path from `s_valid` to `list_idle`, and its hold slack a read pointer into
-a FIFO macro. It still repairs hold to 0.3 ns (`syn/config.mk`), a setting
-made for the earlier hold rule, and hold repair inserted 918 buffers, which
-took its standard cells from about 104,000 um2 placed to 143,735 um2, more than
-the 130,185 um2 of the previous release's layout under that rule.
-
-`make pnr UNIT=coinc PNR_CORES=5` (the coincidence unit with its four
-delay-buffer macros) passed in 86 minutes beside `make ci`, `make synth`, a
-gate-level build and the merge layout. Its setup slack of 0.000 is a
-write-data register into a latch row of the narrow copy, which borrows, and
-its hold slack a write pointer of the delay buffer into a macro, at the fast
-corner. Its standard cells are 434,610 um2 routed against 614,900 um2 in
-`make synth`, where the unit's size selects the 200k wire load. Hold repair
-inserted 449 buffers after the clock tree and 67 after global route. Its
-`gate_in` paths, from the register of `bcp_top` into the unit's first
-synchronizer flop, have +10.33 ns of setup slack at the slow corner and
-+0.62 ns of hold slack at the fast corner, read by hand with OpenSTA from the
-routed design of `make pnr UNIT=coinc` and its parasitics (no make target
-prints these paths alone). Detailed route took 74 minutes and went from 41,449
-violations after the first iteration to 0.
-
-`make pnr UNIT=merge PNR_CORES=3` passed in 37 minutes beside the coinc layout,
-`make ci` and `make synth`. Its setup slack is a lane input (`s_bound`) to a
-leaf's `s_ready`, and its hold slack a node register into its parent. Its
-standard cells are 274,853 um2 routed against 188,320 um2 in `make synth`.
-Placement ended at 205,953 um2, and the clock tree stage took it to 272,648 um2
-with 416 clock buffers and the hold repair of 723 endpoints (worst -0.79 ns
-before repair), nearly all of them node registers behind the lane inputs,
-because the receiving unit's clock insertion delay counts against the 0.10 ns
-minimum input delay between units (see Known issues).
-
-The other units have not passed `make pnr` in this release:
-
-| Unit | State |
-|---|---|
-| calib | not run in this release |
-| ingress group | not run to the end. A run to global route of the restructured word stage, at the earlier density of 0.60 with 2 cores, met the word-stage paths with +1.08 ns but failed on the lane head path (latch row, rank-0 read, head rebuild, `m_single`) with -1.24 ns, and its incremental global route after repair stopped with congestion (GRT-0116) |
-
-The sum of routed areas that the target needs cannot be formed from these
-runs. The figure of `make synth` under Measured results stands in for it.
+The merge's standard cells are 274,853 um2 routed against its 0.24 mm2
+limit, because hold repair pads its lane inputs (see Known issues). The
+coincidence unit's detailed route went from 41,449 violations after the
+first iteration to 0 after the tenth. Its `gate_in` paths were read by hand
+with OpenSTA in the previous release's routed layout of the same unit
+(+10.33 ns setup, +0.62 ns hold); no make target prints them alone, and they
+were not read again in this run.
 
 ## Gate-level checks
 
@@ -260,14 +223,14 @@ with the first, it checks that these outputs are 0 or 1:
 It prints every output that is X, Z or not low in reset and fails. The same
 testbench runs first on the RTL with the behavioral RAMs.
 
-Both checks ran on the netlist of `make synth` of this release's RTL (276,080
-cells in the flow's netlist, 299,511 after the cells are flattened for the
+Both checks ran on the netlist of `make synth` of this release's RTL (287,796
+cells in the flow's netlist, 313,164 after the cells are flattened for the
 Verilator build). The flattened netlist is compiled at -O1 for its per-cycle code and at
 -O0 for its start-up code, which runs once.
 
 | Target | Netlist | Result | Time on this machine |
 |---|---|---|---|
-| `make gl-test` | this release | `prompts_rand` seed 11 passed, 38,676 cycles, 32,633 transfers, 2,531 singles and 1,218 list words checked by the scoreboard | 15 minutes beside two layouts, most of it the C++ compile |
+| `make gl-test` | this release | `prompts_rand` seed 11 passed, 38,743 cycles, 32,633 transfers, 2,531 singles and 1,218 list words checked by the scoreboard | 13 minutes beside four layouts, most of it the C++ compile |
 | `make gl-reset-x` | this release | passed on the RTL and on the netlist, 31 outputs low in reset and 32 known in each of the 16 cycles after it | under a minute |
 
 ## Coverage
@@ -328,21 +291,23 @@ unit instances, never inside a unit.
 | Coincidence unit alone under TAKE_ALL_GOODS | 1.0000 singles a cycle at MIN_MOD_SEP 6, 0.9992 at MIN_MOD_SEP 1 | 0.95 | `make ci` (`rate_take_all_fan` and `rate_take_all` of the coincidence bench) |
 | Histogrammer capacity, random words, 40-cycle reads, 30 % backpressure | 12.34 M increments/s | 8 M/s | `make ci` (`throughput` of the histogram bench) |
 | One word incremented back to back, same memory | 22.87 M increments/s | 8 M/s | `make ci` (`hot_word` of the histogram bench) |
-| Standard-cell area, the layout units each mapped on its own with the wire load of its own area, plus the top glue | 2.299 mm2 | 2.0 mm2 | `make synth` |
-| Standard-cell area of the flat netlist, wire load 500k | 2.905 mm2 in 276,080 cells, of which 1.047 mm2 buffers | | `make synth` |
+| Standard-cell area, the layout units each mapped on its own with the wire load of its own area, plus the top glue | 2.357 mm2 | 2.0 mm2 | `make synth` |
+| Standard-cell area of the flat netlist, wire load 500k | 3.011 mm2 in 287,796 cells, of which 1.088 mm2 buffers | | `make synth` |
 | SRAM macros | 1.07 mm2 in 8 macros | | `make synth` |
-| Worst setup slack, slow corner, before placement, flat netlist | -1.191 ns in the ingress (a group's `pick_valid_reg` to its `bound_base_reg`, 94 stages with the 500k wire load, fanout 264), -0.545 ns in the coincidence unit, -0.400 ns in the histogrammer, 0 or above in every other unit; the closest reset path, `rst_n` to `s_apb_pslverr`, +0.562 ns | 0 | `make synth` |
-| Routed layout of the histogrammer | 13,102 cells, 190,155 um2, setup 0.000 ns (slow), hold +0.192 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=hist` |
-| Routed layout of LOR binning | 13,799 cells, 215,638 um2, setup 0.000 ns (slow), hold +0.172 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=lor` |
-| Routed layout of the register block | 9,654 cells, 126,761 um2, setup +0.607 ns (slow), hold +0.191 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=regs` |
-| Routed layout of the list writer with the AXI arbiter | 10,342 cells, 143,735 um2, setup +0.412 ns (slow), hold +0.207 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=list` |
-| Routed layout of the coincidence unit | 36,530 cells, 434,610 um2, setup 0.000 ns (slow), hold +0.061 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=coinc` |
-| Routed layout of the merge tree | 23,585 cells, 274,853 um2, setup +0.171 ns (slow), hold +0.189 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr UNIT=merge` |
-| Lines of `rtl/` hit by the test list | 929 of 930 (99.9 %) | 90 % | `make ci` (coverage report) |
-| Branches of `rtl/` hit by the test list | 594 of 594 (100 %) | 90 % | `make ci` (coverage report) |
+| Worst setup slack, slow corner, before placement, flat netlist | -1.427 ns in the coincidence unit (the delayed side's pointer to the prompt results' head key, 60 stages with the 500k wire load, fanout 118), -1.277 ns in the histogrammer (`slot_holds_tail_reg` to the write table's write data), 0 or above in every other unit; the closest reset path, `rst_n` to `s_apb_pslverr`, +1.193 ns | 0 | `make synth` |
+| Routed layout of the ingress group | 11,653 cells, 155,861 um2, setup 0.000 ns (slow), hold +0.193 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr` (unit `ingress`) |
+| Routed layout of the merge tree | 23,585 cells, 274,853 um2, setup +0.171 ns (slow), hold +0.189 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr` (unit `merge`) |
+| Routed layout of the calibration unit | 9,653 cells, 123,731 um2, setup 0.000 ns (slow), hold +0.188 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr` (unit `calib`) |
+| Routed layout of the coincidence unit | 36,530 cells, 434,610 um2, setup 0.000 ns (slow), hold +0.061 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr` (unit `coinc`) |
+| Routed layout of the LOR binning | 13,799 cells, 215,638 um2, setup 0.000 ns (slow), hold +0.172 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr` (unit `lor`) |
+| Routed layout of the histogrammer | 13,102 cells, 190,155 um2, setup 0.000 ns (slow), hold +0.192 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr` (unit `hist`) |
+| Routed layout of the list writer with the AXI arbiter | 10,342 cells, 143,735 um2, setup +0.412 ns (slow), hold +0.207 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr` (unit `list`) |
+| Routed layout of the register block | 9,654 cells, 126,761 um2, setup +0.607 ns (slow), hold +0.191 ns (fast), no DRC violation, no unrouted net | no DRC violation, no unrouted net, no negative slack | `make pnr` (unit `regs`) |
+| Lines of `rtl/` hit by the test list | 935 of 936 (99.9 %) | 90 % | `make ci` (coverage report) |
+| Branches of `rtl/` hit by the test list | 598 of 598 (100 %) | 90 % | `make ci` (coverage report) |
 | Cover bins hit | 36 of 36 | all | `make ci` (coverage report) |
 | Mutants of `dv/mutants/mutants.tsv` killed | 28 of 30, and two waived as proved equivalent by eqy (M27, M51) | every row killed or proved equivalent, at most two waived | `make ci` (mutants) |
-| `bash .ci/run` from a clean clone with an empty HOME | 182 passed, 0 failed in 10.2 minutes of `make ci`, with two layouts, `make synth` and a gate-level build beside it | 10 minutes aimed at | `bash .ci/run` |
+| `bash .ci/run` from a clean clone with an empty HOME | 182 passed, 0 failed in 15.3 minutes of `make ci`, with four layouts of `make pnr` beside it | 10 minutes aimed at | `bash .ci/run` |
 
 The rows of `stress48`, `stress48_open_window` and `hist_hold_bursts` share
 their other settings: COINC_WIN 262, DELAY_OFS 64, MIN_MOD_SEP 6,
@@ -362,17 +327,17 @@ selects.
 
 | Unit | Area | Wire load | Limit |
 |---|---|---|---|
-| ingress, 24 links in 6 groups | 0.804 mm2 (133,958 um2 a group, 33,490 um2 a link) | 30k | 0.74 mm2 (123,333 um2 a group) |
-| merge | 0.188 mm2 | 30k | 0.24 mm2 |
+| ingress, 24 links in 6 groups | 0.818 mm2 (136,326 um2 a group, 34,081 um2 a link) | 30k | 0.74 mm2 (123,333 um2 a group) |
+| merge | 0.234 mm2 | 50k | 0.24 mm2 |
 | calibration | 0.103 mm2 | 30k | 0.11 mm2 |
 | coincidence | 0.615 mm2 | 200k | 0.28 mm2 |
 | LOR binning | 0.189 mm2 | 30k | 0.18 mm2 |
 | histogrammer | 0.167 mm2 | 30k | 0.18 mm2 |
 | list writer | 0.054 mm2 | 30k, with the AXI arbiter | 0.05 mm2 |
 | AXI arbiter | 0.040 mm2 | 30k, with the list writer | 0.04 mm2 |
-| registers | 0.108 mm2 | 30k | 0.10 mm2 |
+| registers | 0.107 mm2 | 30k | 0.10 mm2 |
 | top glue | 0.030 mm2 | 5k | 0.03 mm2 |
-| sum | 2.299 mm2 | | 1.95 mm2 (target 2.0 mm2) |
+| sum | 2.357 mm2 | | 1.95 mm2 (target 2.0 mm2) |
 
 `make formal` proves ordering and exactly-once delivery on a 4-input merge by
 k-induction at depth 4, and exactly-once increments with the forwarding and
@@ -392,18 +357,18 @@ without failing it.
 
 | Issue | Detail |
 |---|---|
-| Area above target | `make synth` gives 2.299 mm2 as the sum of the layout units, each mapped on its own with the wire load of its own area, and the top glue, against 2.0 mm2. Ingress (0.804 against 0.74 mm2; a link's rank-0 read, rank update, head rebuild, due compare and timer take about 13,400 um2 against the 8,500 planned), coincidence (0.615 against 0.28 mm2, where its area selects the 200k wire load; a six-row prefetch, the repeat history's own flops and about 0.11 mm2 of buffers remain), LOR binning, list writer, AXI arbiter, registers and glue are at or over their limits. Merge, calibration and histogrammer are within theirs. The flat netlist, which is not the target figure, is 2.905 mm2 with the 500k wire load its size selects. |
+| Area above target | `make synth` gives 2.357 mm2 as the sum of the layout units, each mapped on its own with the wire load of its own area, and the top glue, against 2.0 mm2. Ingress (0.818 against 0.74 mm2; a link's rank-0 read, rank update, head rebuild, due compare and timer take about 13,400 um2 against the 8,500 planned, and the registered head key, 18 flops a link, adds about 3,600 um2 a group), coincidence (0.615 against 0.28 mm2, where its area selects the 200k wire load; a six-row prefetch, the repeat history's own flops and about 0.11 mm2 of buffers remain), LOR binning, list writer, AXI arbiter, registers and glue are at or over their limits. Merge, calibration and histogrammer are within theirs. The flat netlist, which is not the target figure, is 3.011 mm2 with the 500k wire load its size selects. |
 | Singles lost at 48 Mcps | The target is missed. With every single inside the energy window (`stress48_open_window`, E_LO 0, E_HI 4095, allowed because the requirements name no window), random coincidences alone offer the histogrammer more increments than its 8 read slots take (11.35 M/s taken at 40-cycle reads and 30 % backpressure), so the LOR and histogram path holds the coincidence unit for about two thirds of the run, the merge falls behind and the links lose 293,057 of 2,003,395 singles (14.6 %) at their buffers, outside the block. DROPPED stays 0, so no counter, status bit or interrupt of the block shows the loss. `stress48` meets the loss figure only because its energy window (1566 to 2544) keeps 79.7 % of the singles and so lowers the increment rate to 9.43 M/s; even there one sorter entry is released by force (SORTER_OVERFLOWS 1), which its target (a) counts as a miss, and one link buffer reaches 16 of 16 words, so the run has no margin. `hist_hold_bursts`, the `stress48` mix with four modules bursting to 4 Mcps at once, loses 477 singles at the link buffers. Sixteen read slots removed every loss of `stress48` and `hist_hold_bursts` on a trial copy but took the histogrammer to 238,886 um2 by `make synth-unit UNIT=bcp_hist`, against its 0.18 mm2 limit; the open window was not tried with them. The word stage also picks links that wait for room in their sorters again at every turn (53 % of one group's picks in a `stress48` episode); leaving them out until their head leaves cut the loss of `hist_hold_bursts` only from 431 to 418 singles on a trial copy. The traffic of these tests depends on the block's timing, because the generator and the memory and APB models share one random stream, so figures of different RTL or of the two windows on one seed are not on the same traffic. |
 | Coincidence unit held by the histogram path above the target rate | At the target rate of 8 M increments/s (`hist_stall_8m`, 8.06 M/s offered) the LOR and histogram path never holds an event word. That run covers 6.25 ms (about 50,000 increments), so a rare full increment FIFO at 8 M/s is not ruled out by measurement. In the correlated run of `stress48` on seed 1, which offers 9.43 M/s, it holds one for 5,104 cycles. |
 | Decision rate at 64 Mcps | The 64 Mcps burst of `stress48` is a printed figure, not a target of its own. On seed 1 the block makes 58.8 M prompt and 58.8 M delayed decisions a second for 63.8 Mcps offered and loses 444 singles at the link buffers. The coincidence unit alone takes 1.0000 singles a cycle at MIN_MOD_SEP 6 and 0.9992 at MIN_MOD_SEP 1 under TAKE_ALL_GOODS, measured on one seed at the scanner's COINC_WIN and DELAY_OFS only. `policy_rate_mix` scores KILL_MULTIPLES and MAX_ENERGY at 40 to 44 Mcps at the top level, but their rate in the unit alone is not measured. A MAX_ENERGY prompt multiple waits a cycle when the delayed side uses the shared energy tournament in the same cycle. |
 | Lagging module not visible | A module whose clock trails the others by 10 us holds the merge, and the other links lose singles at their buffers (`module_lagging_10us`), but no counter, status bit or interrupt of the block shows it. The span cap keeps the earliest entry of every full sorter due, so no release is forced and SORTER_OVERFLOWS stays 0. Sorter overflows have no status bit or interrupt source of their own. |
-| Layout incomplete | The coincidence unit, the merge tree, the histogrammer, LOR binning, the register block and the list writer with the AXI arbiter have passed `make pnr` in this release (see Layout). Calibration was not run, and the ingress group only to global route, where its lane head path (latch row, rank-0 read, head rebuild, `m_single`, lane_head budget) failed by -1.24 ns and its incremental global route stopped with congestion at a density of 0.60. Detailed route is slow on these units: 94 minutes for the histogrammer under load, 30 of them pin access, and 34 for LOR under a light load. The receiving unit's clock insertion delay (about 0.9 ns) counts against the 0.10 ns minimum input delay between units, so hold repair pads cross-unit inputs with 0.6 to 0.9 ns delay cells (in the merge tree the clock tree stage with this repair adds about 66,700 um2, and the routed merge is 274,853 um2 against its 0.24 mm2 limit), and the SDC budgets no skew between the units' clock trees. The list unit still repairs hold to 0.3 ns, a setting made for the earlier hold rule, and its 918 hold buffers add about 40,000 um2. The SRAM macros' fast Liberty is at -55 C and the cells' at -40 C. `syn/bcp_list_axi.v` is not in `rtl/bcp.f`, so `make synth-unit` cannot time the list layout unit. |
-| Timing not met before placement | `make synth` times the flat netlist at -1.191 ns in the ingress, from a group's registered pick (`pick_valid_reg`) through the AND-OR select of the picked link's word and the range and bound arithmetic into `bound_base_reg`, 94 stages of which 48 are buffers with a net of fanout 264, under the flat design's 500k wire load. The coincidence unit (-0.545 ns, from the delayed side's pointer to the prompt results' head key) and the histogrammer (-0.400 ns, from `slot_holds_tail_reg` to `lost_reg`) are also below 0 there. These figures move between runs of `make synth` on RTL that differs in other units (the previous run of this release gave -0.990 ns in the histogrammer and -0.919 ns in calibration, with the ingress at -0.020 ns), because the flat mapping and its buffering change with the whole netlist. `make synth-unit UNIT=bcp_ingress` times the word stage at +6.23 ns without wire load, and a placed trial at +1.08 ns; `make synth-unit UNIT=bcp_coinc` gives +1.657 ns at its worst path. Latch rows show 0 because they borrow. |
+| Layout | Every unit passes `make pnr`, but the receiving unit's clock insertion delay (about 0.9 ns) counts against the 0.10 ns minimum input delay between units, so hold repair pads cross-unit inputs with 0.6 to 0.9 ns delay cells (the routed merge is 274,853 um2 against its 0.24 mm2 limit), and the SDC budgets no skew between the units' clock trees. The top's own glue is in no layout unit and is timed only in `make synth`. The list unit still repairs hold to 0.3 ns, a setting made for the earlier hold rule, and its 918 hold buffers add about 40,000 um2. Detailed route is slow: 247 minutes for the coincidence unit with three threads beside the other layouts. The SRAM macros' fast Liberty is at -55 C and the cells' at -40 C. `syn/bcp_list_axi.v` is not in `rtl/bcp.f`, so `make synth-unit` cannot time the list layout unit. The lane's registered head key loads in reset while the sorter is cleared, so for one cycle after a reset in a run `m_single` can show a stale key with `m_valid` low (found by a bounded equivalence run against the previous lane, not part of the suite). |
+| Timing not met before placement | `make synth` times the flat netlist at -1.427 ns in the coincidence unit, from the delayed side's pointer to the prompt results' head key, 60 stages of which 11 are buffers with a net of fanout 118, under the flat design's 500k wire load, and at -1.277 ns in the histogrammer, from `slot_holds_tail_reg` to the write table's write data. Both units meet setup in their routed layouts. These figures move between runs of `make synth` on RTL that differs in other units (earlier runs of this release gave -1.191 ns in the ingress with -0.545 ns in the coincidence unit, and -0.990 ns in the histogrammer with -0.919 ns in calibration), because the flat mapping and its buffering change with the whole netlist. `make synth-unit UNIT=bcp_ingress` times the word stage at +6.23 ns without wire load, and a placed trial at +1.08 ns; `make synth-unit UNIT=bcp_coinc` gives +1.657 ns at its worst path. Latch rows show 0 because they borrow. |
 | Coincidence structure | The delay-buffer prefetch keeps six 57-bit rows, not two, because two rows with the RAM's read latency deliver at most two thirds of a row a cycle, below the 0.95 rate. The repeat-hit history keeps its own 8-entry flop copy instead of reading the narrow copy. The coincidence files `bcp_coinc_examine.v`, `bcp_coinc_rotate.v`, `bcp_coinc_narrow.v` and `bcp_coinc_energy.v` carry no mutant rows, because the unit's six rows all kept their lines. |
 | Ingress structure | `bcp_ingress_rows` repeats the latch rows of `bcp_latch_rf` without its write-data register, because the group's shared register supplies the data, and `bcp_ingress_link` repeats the rank update of `bcp_sorter`. The row latch opens in the cycle after the store decision; that timing runs in simulation only with the behavioral rows, and with latches only in `make gl-test`. Around the seed turn a word can wait two cycles beyond the five of the rate rule (DR-35), and the ingress checker restarts its count there. The reference model infers that a word waited on its link from a stay of more than five cycles, which a word can exceed around the seed turn without waiting; its timeout window of four cycles either side absorbs this, but no run checks it. |
 | Gate rule constants | The gate rule at the pins holds because `GATE_TRAVEL` (4) in `bcp_top` and `ARM_CYCLES` (5) in `bcp_coinc_gate` agree with the synchronizer latency, and the list flush and the drain end wait for a change sampled at the edge of RUN = 0 because `GATE_SETTLE` (`GATE_TRAVEL` + 1) in `bcp_top` counts the cycle in which the coincidence unit's registered idle first shows it. A change of one must change the others. An edge that arrives while the previous word of that input is still held is merged into it as specified, so a short pulse then leaves one word whose level equals the level before the pulse. |
 | LIST_HEAD in IDLE | LIST_HEAD keeps the last run's final value in IDLE (0 after reset), and LIST_LEVEL is raised only while running or draining and not in a run's first cycle. The fill level that software computes from LIST_HEAD and LIST_TAIL is meaningful only in a run and after the DONE of a run on the same ring, and LIST_HEAD can lie outside a ring that LIST_BASE or LIST_SIZE redefine in IDLE. |
 | Testbench gaps | The counter wrap is checked only by `make formal` (13 counters fed by one pulse each); SINGLES_IN, DROPPED and SORTER_OVERFLOWS, which take the group pulses, are not in that proof. The arbiter's first tie after reset (the list writer wins) is specified but `axi_arbiter` leaves it unchecked, and no top-level test has both writers waiting on AW. `list_write_errors` runs without gates and list loss, so no gate word or loss marker falls in its failing block. `run_edge_sweep` cannot put a group transfer on every edge around RUN. The narrow comparators are probed at exact multiples of 2^16 LSB only. The timer tests stream link error words and range errors, but no test streams stale heartbeats or late singles, and `faulty_link_timeout` disables the faulty group's other modules. DR-34 to DR-37 have no test of their own. The scoreboard expects a gate word's time within 16 cycles of the times sent by its edge, which does not hold for an edge seen before the stream has a bound (stamped with the first bound), so `gate_flush_final_burst` and `gate_flush_sweep` leave that input to the scoreboard unchecked and check its word themselves. The list burst check that every top test runs does not check that LIST_EN = 0 writes no list burst or that no burst is issued in IDLE, and it judges a burst by the cycle its AW first appears at the port. In `run_restart_after_done` the first run of each restart is scored only up to the words of its last burst, because the next run clears the counters and reuses that part of the ring. M27 and M51 each prove one named partition with eqy's sby strategy and the others with sat, which passed a partition whose registers held different values before the M27 proof was changed; M27's partition is found by a signal name, and a rename would send it back to sat with only a warning. |
-| Synthesis figures | The merge and LOR binning map about 2,200 um2 and 1,200 um2 below the area (190,512 um2) at which the library selects the next wire load. Wire loads are chosen from standard-cell area without the macros, so calibration, coincidence and list are larger on the die than their wire load assumes, and the top glue gets the wire load of its own small area although its nets cross between units. |
+| Synthesis figures | The library selects the 50k wire load from 190,512 um2. The merge maps to 189,799 um2 alone (`make synth-unit UNIT=bcp_merge`), but the last `make synth` settled its mapping on the 50k wire load at 233,785 um2, 44,000 um2 more for the same RTL, where the previous release's run gave 188,320 um2 with the 30k wire load. LOR binning maps about 1,200 um2 below the line. Wire loads are chosen from standard-cell area without the macros, so calibration, coincidence and list are larger on the die than their wire load assumes, and the top glue gets the wire load of its own small area although its nets cross between units. |
 | Gate-level build time | `make gl-test` spends most of its time compiling the flattened netlist at -O1 (up to 5.9 GB in one compiler process), and its verilation reports UNOPTFLAT warnings on the flat netlist (10 lines of them in this run). |
-| CI time | `bash .ci/run` from a clean clone with an empty HOME ran `make ci` in 10.2 minutes on this machine, with two layouts, `make synth` and a gate-level build beside it, against the 10 minutes aimed at: bench builds 5.9 minutes, the test list 9.1 minutes, of which `stress48` and `stress48_open_window` on the coverage build take about 9 minutes each, the mutants 10.0 minutes, lint, elab and formal under a minute each. The four known-issue tests fail and add no coverage data. |
+| CI time | `bash .ci/run` from a clean clone with an empty HOME ran `make ci` in 15.3 minutes on this machine, with four layouts of `make pnr` beside it (load average about 22 on 8 cores), against the 10 minutes aimed at: bench builds 11.4 minutes, the test list 12.6 minutes, of which `stress48` and `stress48_open_window` on the coverage build take about 12 minutes each, the mutants 13.3 minutes, lint, elab and formal under a minute each. The four known-issue tests fail and add no coverage data. |
